@@ -1,0 +1,14 @@
+# Commands of the team's simulator, synthesis, router and equivalence checker.
+# The project Makefile includes this file and never names these tools itself.
+
+# Simulator: compiles and runs in one call, exits non-zero on $error or a
+# failed assertion.
+SIM_CMD ?= poppy sim --threads 1
+SIM_TOP ?= --top
+SIM_SEED ?= --seed
+
+# Elaboration check of the whole design: no latch, loop, undriven or multiply
+# driven net. The macro model is read as a trusted black box.
+ELAB_CMD = gatesyn lint --top ina_top --rules chip --no-latches \
+  --blackbox fakeregfile_128x64 --ours rtl/macros/fakeregfile_128x64.sv \
+  -f rtl/ina.f
