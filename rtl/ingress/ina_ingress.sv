@@ -1,0 +1,420 @@
+// Contribution lane with a four-entry packet buffer.
+// A frame lands in a free entry, with its header fields in flops and its payload
+// in two RAM banks of even and odd beats, so that a 512-bit element group is read
+// in one cycle. At tlast a good frame requests a commit and a bad or malformed one
+// frees its entry again. Applied entries queue in verdict order for the scheduler,
+// and the datapath read of the last group frees the entry.
+module ina_ingress
+  import ina_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                s_axis_tvalid,
+    output logic                                s_axis_tready,
+    input  logic              [     BEAT_W-1:0] s_axis_tdata,
+    input  logic                                s_axis_tlast,
+    input  logic                                s_axis_tuser,
+    output logic                                ingress_commit_req_valid,
+    output ina_commit_req_t                     ingress_commit_req,
+    input  logic                                commit_ingress_verdict_valid,
+    input  ina_verdict_t                        commit_ingress_verdict,
+    output ina_head_t                           ingress_sched_head,
+    output ina_entry_status_t [NUM_ENTRIES-1:0] ingress_sched_entries,
+    input  logic                                sched_ingress_pop,
+    input  logic                                dp_ingress_rd_valid,
+    input  ina_ingress_rd_t                     dp_ingress_rd,
+    output logic              [    GROUP_W-1:0] ingress_dp_rd_data,
+    output logic                                ingress_ctrl_drop_valid,
+    output ina_drop_e                           ingress_ctrl_drop
+);
+
+  localparam int unsigned BANK_DEPTH = NUM_ENTRIES * NUM_GROUPS;
+  localparam int unsigned BANK_ADDR_W = ENTRY_W + GROUP_IDX_W;
+  localparam int unsigned PAYLOAD_IDX_W = $clog2(PAYLOAD_BEATS);
+  localparam logic [BEAT_CNT_W-1:0] BEAT_TLAST = BEAT_CNT_W'(FRAME_BEATS - 1);
+  localparam logic [BEAT_CNT_W-1:0] BEAT_OVERLONG = BEAT_CNT_W'(FRAME_BEATS);
+  localparam logic [BEAT_CNT_W-1:0] BEAT_PAYLOAD_LAST = BEAT_CNT_W'(PAYLOAD_BEATS);
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE   = 3'd0,
+    ENTRY_FILL   = 3'd1,
+    ENTRY_COMMIT = 3'd2,
+    ENTRY_QUEUED = 3'd3,
+    ENTRY_READ   = 3'd4
+  } entry_state_e;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0] flow;
+    logic [SEQ_W-1:0] seq;
+  } entry_header_t;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    logic [SLOT_W-1:0]  slot;
+    logic [COUNT_W-1:0] count;
+    logic               complete;
+    logic [GTAG_W-1:0]  group_tag;
+    logic [MASK_W-1:0]  mask;
+  } entry_verdict_t;
+
+  // Receive state
+  // Header bits above the rank are reserved and ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  ina_header_t                         rx_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                rx_handshake;
+  logic                                rx_idle;
+  logic                                rx_header_beat;
+  logic                                rx_end;
+  logic                                rx_good;
+  logic                                rx_commit;
+  logic                                rx_drop;
+  logic                                rx_active_d;
+  logic            [   BEAT_CNT_W-1:0] rx_beat_q;
+  logic            [   BEAT_CNT_W-1:0] rx_beat_d;
+  logic            [      ENTRY_W-1:0] rx_entry_q;
+  logic            [       FLOW_W-1:0] rx_flow_q;
+  logic            [        SEQ_W-1:0] rx_seq_q;
+  logic            [       RANK_W-1:0] rx_rank_q;
+  logic                                rx_range_ok_q;
+  logic                                rx_payload_write;
+  logic            [PAYLOAD_IDX_W-1:0] rx_payload_index;
+  logic            [  BANK_ADDR_W-1:0] rx_bank_addr;
+  logic                                s_axis_tready_q;
+
+  // Buffer entries
+  entry_state_e                        entry_state_q      [NUM_ENTRIES];
+  entry_state_e                        entry_state_d      [NUM_ENTRIES];
+  entry_header_t                       entry_header_q     [NUM_ENTRIES];
+  entry_verdict_t                      entry_verdict_q    [NUM_ENTRIES];
+  logic            [  NUM_ENTRIES-1:0] entry_verdict_hit;
+  logic            [  NUM_ENTRIES-1:0] entry_release_hit;
+  logic            [      ENTRY_W-1:0] alloc_entry;
+  logic                                any_free_d;
+
+  // Head queue, position 0 is the head
+  logic            [      ENTRY_W-1:0] queue_entry_q      [NUM_ENTRIES];
+  logic            [      ENTRY_W-1:0] queue_entry_d      [NUM_ENTRIES];
+  logic            [  NUM_ENTRIES-1:0] queue_valid_q;
+  logic            [  NUM_ENTRIES-1:0] queue_valid_d;
+  logic                                queue_push;
+  logic                                queue_pop;
+  logic            [      ENTRY_W-1:0] head_entry;
+
+  // Commit request and drop outputs
+  logic                                commit_req_valid_q;
+  ina_commit_req_t                     commit_req_q;
+  logic                                drop_valid_q;
+  ina_drop_e                           drop_reason_q;
+
+  // Payload banks
+  logic            [       BEAT_W-1:0] even_rd_data;
+  logic            [       BEAT_W-1:0] odd_rd_data;
+
+  // Beat tracking
+  assign rx_header      = ina_header_t'(s_axis_tdata);
+  assign rx_handshake   = s_axis_tvalid && s_axis_tready_q;
+  assign rx_idle        = (rx_beat_q == '0);
+  assign rx_header_beat = rx_handshake && rx_idle;
+  assign rx_end         = rx_handshake && s_axis_tlast;
+
+  always_comb begin
+    rx_beat_d = rx_beat_q;
+    if (rx_end) begin
+      rx_beat_d = '0;
+    end else if (rx_beat_q != BEAT_OVERLONG) begin
+      rx_beat_d = rx_beat_q + BEAT_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_beat_q <= '0;
+    end else if (rx_handshake) begin
+      rx_beat_q <= rx_beat_d;
+    end
+  end
+
+  // Header capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_entry_q    <= '0;
+      rx_flow_q     <= '0;
+      rx_seq_q      <= '0;
+      rx_rank_q     <= '0;
+      rx_range_ok_q <= 1'b0;
+    end else if (rx_header_beat) begin
+      rx_entry_q    <= alloc_entry;
+      rx_flow_q     <= rx_header.flow[FLOW_W-1:0];
+      rx_seq_q      <= rx_header.seq;
+      rx_rank_q     <= rx_header.rank[RANK_W-1:0];
+      rx_range_ok_q <= (rx_header.flow < 8'(NUM_FLOWS)) && (rx_header.rank < 8'(MAX_WORKERS));
+    end
+  end
+
+  // Frame check at tlast
+  assign rx_good          = (rx_beat_q == BEAT_TLAST) && rx_range_ok_q && !s_axis_tuser;
+  assign rx_commit        = rx_end && rx_good;
+  assign rx_drop          = rx_end && !rx_good;
+
+  // Payload write, beats beyond the eighth payload beat are absorbed
+  assign rx_payload_write = rx_handshake && !rx_idle && (rx_beat_q <= BEAT_PAYLOAD_LAST);
+  assign rx_payload_index = PAYLOAD_IDX_W'(rx_beat_q - BEAT_CNT_W'(1));
+  assign rx_bank_addr     = {rx_entry_q, rx_payload_index[PAYLOAD_IDX_W-1:1]};
+
+  ina_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BANK_DEPTH)
+  ) u_even_bank (
+      .clk    (clk),
+      .wr_en  (rx_payload_write && !rx_payload_index[0]),
+      .wr_addr(rx_bank_addr),
+      .wr_data(s_axis_tdata),
+      .rd_en  (dp_ingress_rd_valid),
+      .rd_addr({dp_ingress_rd.entry, dp_ingress_rd.group}),
+      .rd_data(even_rd_data)
+  );
+
+  ina_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BANK_DEPTH)
+  ) u_odd_bank (
+      .clk    (clk),
+      .wr_en  (rx_payload_write && rx_payload_index[0]),
+      .wr_addr(rx_bank_addr),
+      .wr_data(s_axis_tdata),
+      .rd_en  (dp_ingress_rd_valid),
+      .rd_addr({dp_ingress_rd.entry, dp_ingress_rd.group}),
+      .rd_data(odd_rd_data)
+  );
+
+  assign ingress_dp_rd_data = {odd_rd_data, even_rd_data};
+
+  // Lowest free entry for the next frame
+  always_comb begin
+    alloc_entry = '0;
+    for (int entry = NUM_ENTRIES - 1; entry >= 0; entry--) begin
+      if (entry_state_q[entry] == ENTRY_FREE) begin
+        alloc_entry = ENTRY_W'(entry);
+      end
+    end
+  end
+
+  // Entry life cycle
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_verdict_hit[entry] = commit_ingress_verdict_valid
+          && (commit_ingress_verdict.entry == ENTRY_W'(entry));
+      entry_release_hit[entry] = dp_ingress_rd_valid && dp_ingress_rd.last
+          && (dp_ingress_rd.entry == ENTRY_W'(entry));
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_state_d[entry] = entry_state_q[entry];
+      unique case (entry_state_q[entry])
+        ENTRY_FREE: begin
+          if (rx_header_beat && !s_axis_tlast && (alloc_entry == ENTRY_W'(entry))) begin
+            entry_state_d[entry] = ENTRY_FILL;
+          end
+        end
+        ENTRY_FILL: begin
+          if (rx_end && (rx_entry_q == ENTRY_W'(entry))) begin
+            entry_state_d[entry] = rx_good ? ENTRY_COMMIT : ENTRY_FREE;
+          end
+        end
+        ENTRY_COMMIT: begin
+          if (entry_verdict_hit[entry]) begin
+            entry_state_d[entry] = commit_ingress_verdict.applied ? ENTRY_QUEUED : ENTRY_FREE;
+          end
+        end
+        ENTRY_QUEUED: begin
+          if (queue_pop && (head_entry == ENTRY_W'(entry))) begin
+            entry_state_d[entry] = ENTRY_READ;
+          end
+        end
+        ENTRY_READ: begin
+          if (entry_release_hit[entry]) begin
+            entry_state_d[entry] = ENTRY_FREE;
+          end
+        end
+        default: begin
+          entry_state_d[entry] = ENTRY_FREE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        entry_state_q[entry] <= ENTRY_FREE;
+      end
+    end else begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (entry_state_d[entry] != entry_state_q[entry]) begin
+          entry_state_q[entry] <= entry_state_d[entry];
+        end
+      end
+    end
+  end
+
+  // Entry fields
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        entry_header_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (rx_commit && (rx_entry_q == ENTRY_W'(entry))) begin
+          entry_header_q[entry].flow <= rx_flow_q;
+          entry_header_q[entry].seq  <= rx_seq_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        entry_verdict_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (queue_push && entry_verdict_hit[entry]) begin
+          entry_verdict_q[entry].stamp     <= commit_ingress_verdict.stamp;
+          entry_verdict_q[entry].slot      <= commit_ingress_verdict.slot;
+          entry_verdict_q[entry].count     <= commit_ingress_verdict.count;
+          entry_verdict_q[entry].complete  <= commit_ingress_verdict.complete;
+          entry_verdict_q[entry].group_tag <= commit_ingress_verdict.group_tag;
+          entry_verdict_q[entry].mask      <= commit_ingress_verdict.mask;
+        end
+      end
+    end
+  end
+
+  // Head queue in verdict order
+  assign queue_push = commit_ingress_verdict_valid && commit_ingress_verdict.applied;
+  assign queue_pop  = sched_ingress_pop && queue_valid_q[0];
+  assign head_entry = queue_entry_q[0];
+
+  always_comb begin
+    logic pushed;
+
+    queue_entry_d = queue_entry_q;
+    queue_valid_d = queue_valid_q;
+
+    if (queue_pop) begin
+      for (int position = 0; position < NUM_ENTRIES - 1; position++) begin
+        queue_entry_d[position] = queue_entry_q[position+1];
+      end
+      queue_valid_d = {1'b0, queue_valid_q[NUM_ENTRIES-1:1]};
+    end
+
+    // The valid bits are a thermometer code, so the push lands on the first
+    // position left free after the shift.
+    pushed = 1'b0;
+    for (int position = 0; position < NUM_ENTRIES; position++) begin
+      if (queue_push && !pushed && !queue_valid_d[position]) begin
+        queue_entry_d[position] = commit_ingress_verdict.entry;
+        queue_valid_d[position] = 1'b1;
+        pushed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+      for (int position = 0; position < NUM_ENTRIES; position++) begin
+        queue_entry_q[position] <= '0;
+      end
+    end else if (queue_push || queue_pop) begin
+      queue_valid_q <= queue_valid_d;
+      queue_entry_q <= queue_entry_d;
+    end
+  end
+
+  // Scheduler view
+  always_comb begin
+    ingress_sched_head.valid     = queue_valid_q[0];
+    ingress_sched_head.entry     = head_entry;
+    ingress_sched_head.stamp     = entry_verdict_q[head_entry].stamp;
+    ingress_sched_head.slot      = entry_verdict_q[head_entry].slot;
+    ingress_sched_head.count     = entry_verdict_q[head_entry].count;
+    ingress_sched_head.complete  = entry_verdict_q[head_entry].complete;
+    ingress_sched_head.flow      = entry_header_q[head_entry].flow;
+    ingress_sched_head.seq       = entry_header_q[head_entry].seq;
+    ingress_sched_head.group_tag = entry_verdict_q[head_entry].group_tag;
+    ingress_sched_head.mask      = entry_verdict_q[head_entry].mask;
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      ingress_sched_entries[entry].waiting = (entry_state_q[entry] == ENTRY_QUEUED);
+      ingress_sched_entries[entry].stamp   = entry_verdict_q[entry].stamp;
+      ingress_sched_entries[entry].slot    = entry_verdict_q[entry].slot;
+      ingress_sched_entries[entry].flow    = entry_header_q[entry].flow;
+    end
+  end
+
+  // Commit request and drop report, one cycle after tlast
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_req_valid_q <= 1'b0;
+      drop_valid_q       <= 1'b0;
+    end else begin
+      commit_req_valid_q <= rx_commit;
+      drop_valid_q       <= rx_drop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_req_q <= '0;
+    end else if (rx_commit) begin
+      commit_req_q.entry <= rx_entry_q;
+      commit_req_q.flow  <= rx_flow_q;
+      commit_req_q.seq   <= rx_seq_q;
+      commit_req_q.rank  <= rx_rank_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_reason_q <= DROP_NONE;
+    end else if (rx_drop) begin
+      drop_reason_q <= s_axis_tuser ? DROP_BAD : DROP_MALFORMED;
+    end
+  end
+
+  assign ingress_commit_req_valid = commit_req_valid_q;
+  assign ingress_commit_req       = commit_req_q;
+  assign ingress_ctrl_drop_valid  = drop_valid_q;
+  assign ingress_ctrl_drop        = drop_reason_q;
+
+  // Ready while a frame is in progress, and between frames while an entry is free
+  always_comb begin
+    any_free_d = 1'b0;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (entry_state_d[entry] == ENTRY_FREE) begin
+        any_free_d = 1'b1;
+      end
+    end
+  end
+
+  assign rx_active_d = rx_handshake ? (rx_beat_d != '0) : !rx_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axis_tready_q <= 1'b0;
+    end else begin
+      s_axis_tready_q <= rx_active_d || any_free_d;
+    end
+  end
+
+  assign s_axis_tready = s_axis_tready_q;
+
+endmodule
