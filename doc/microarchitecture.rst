@@ -1,0 +1,747 @@
+Elgon-INA design description
+============================
+
+Elgon-INA adds up fp32 contributions from the workers of a flow and sends one
+rounded result for every sequence number. A contribution arrives on one of two
+256-bit lanes as a header beat and eight payload beats. We keep the whole
+frame in a packet buffer of its lane, and only at its last beat is the frame
+committed against the flow and slot tables, which decide whether it is new, a
+duplicate, a retransmit or outside its window. A new contribution then waits at
+the head of its lane until the pass scheduler sends it through the reduction
+datapath, which adds its 64 values into one of the four phase accumulators of
+its slot. The contribution that completes the group mask also folds the four
+phases into the rounded result, and the egress stores that result and streams
+it to the traffic manager.
+
+Everything runs on one 400 MHz clock. The ports, the registers and the rules
+that can be seen from outside are given in the interface specification, and
+this document explains how the RTL implements them. Cycle numbers are those of
+the RTL.
+
+Block diagram
+-------------
+
+::
+
+               +-----------+  requests   +-----------------+  ops  +------+
+  s0_axis ---->| ingress 0 |------------>| commit          |<----->| ctrl |<--> APB4
+               |           |<------------|  flow table     | done  |      |---> irq
+  s1_axis ---->| ingress 1 |  verdicts   |  slot table     |       +------+
+               +-----------+             |  C0 to C4       |          ^
+                 |     ^                 |  teardown walk  |          | drops,
+                 |     | heads,          +-----------------+          | events
+                 |     | entries,          | aborts     | re-sends,   |
+                 |     v pops              |            v flow query  |
+                 |   +-----------+         |   +----------------+     |
+                 |   | sched     |<--------+   | egress         |-----+
+                 |   | one pass  | descriptors |  result queue  |
+                 |   | in four   |------------>|  re-send queue |---> m_axis
+                 |   | cycles    |<------------|  result store  |
+                 |   +-----------+ ready, busy |  stream master |
+                 |         | passes            |                |
+                 |         v                   |                |
+                 |   +---------------+ groups  |                |
+                 +-->| datapath      |-------->|                |
+    element groups   |  accumulators |         +----------------+
+    (512 b reads)    |  16 lanes     |
+                     +---------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Unit
+     - Modules
+     - Job
+   * - Ingress (one per lane)
+     - ``ina_ingress``
+     - Receives a lane into a four-entry packet buffer, drops bad and
+       malformed frames at ``tlast``, requests a commit for good ones, keeps
+       the head queue of the lane and serves the payload reads of the
+       datapath.
+   * - Commit
+     - ``ina_commit``, ``ina_flow_table``, ``ina_slot_table``,
+       ``ina_classify``, ``ina_teardown``
+     - Serializes the commits of both lanes, classifies each against the flow
+       and slot tables, updates the slot, returns verdicts, queues re-sends,
+       applies setup and teardown, and walks flows in teardown.
+   * - Pass scheduler
+     - ``ina_sched``
+     - Issues at most one pass every four cycles from the two lane heads and
+       the abort request, merges heads, holds completing and abort passes, and
+       queues their result descriptors.
+   * - Reduction datapath
+     - ``ina_datapath``, ``ina_acc_store``, ``ina_phase_update``,
+       ``ina_fold``
+     - Streams a pass through 16 element lanes, updates the phase
+       accumulators and folds completing and abort passes into results.
+   * - Egress
+     - ``ina_egress``, ``ina_send_queue``, ``ina_result_store``,
+       ``ina_egress_stream``
+     - Holds the result and re-send queues and the result store, streams
+       results on ``m_axis`` and answers the slot and flow busy queries.
+   * - Control
+     - ``ina_ctrl``, ``ina_ctrl_counters``
+     - APB4 registers, setup and teardown commands, drop and event counters,
+       interrupt.
+   * - Common
+     - ``ina_pkg``, ``ina_ram_1r1w``, ``ina_reset_sync``, ``ina_fp32_add``,
+       ``ina_fp32_twosum``
+     - Types and constants, the RAM wrapper, the reset synchronizer, the
+       three-stage fp32 adder and the four-stage TwoSum node.
+
+Each unit has a bound checker module (``ina_<unit>_chk``) in its folder with
+the concurrent assertions on its handshakes and invariants.
+
+Life of a contribution
+----------------------
+
+Ingress buffer entries
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has four buffer entries. An entry keeps the header fields and, later,
+its verdict in flops. The payload goes into two RAM banks of 16 x 256 bits, one
+for even and one for odd payload beats, addressed by entry and element group.
+A read of one address in both banks returns a 512-bit group of 16 elements in
+one cycle, which is what the datapath consumes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - State
+     - Meaning
+     - Next state
+   * - free
+     - Empty.
+     - fill, when the header beat of a frame arrives and this is the lowest
+       free entry.
+   * - fill
+     - Frame being received.
+     - commit at a good ``tlast``, free at a bad or malformed one.
+   * - commit
+     - Request sent, waiting for the verdict.
+     - queued if applied, free if dropped.
+   * - queued
+     - In the head queue, shown to the scheduler as waiting.
+     - read, when the scheduler pops it as the lane head.
+   * - read
+     - Its pass has issued and the datapath reads its groups.
+     - free, at the datapath's read of group 3.
+
+A dropped frame returns its entry to free, and a later frame overwrites its
+payload, which leaves nothing of it behind. The lane ready, ``tready``, is a
+flop. It is high while a frame is being received and, between frames, whenever
+an entry will be free in the next cycle. It falls only when all four entries
+are past fill.
+
+Commit pipeline
+~~~~~~~~~~~~~~~
+
+The commits of both lanes go through one pipeline in ``ina_commit``, one commit
+a cycle, in the order of their ``tlast`` handshakes. In the table, T is the
+cycle of the ``tlast`` handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - C0
+     - T+1
+     - The ingress presents its commit request (entry, flow, seq, rank). When
+       both lanes request in the same cycle, lane 0 goes on and lane 1 waits
+       one cycle in a hold register.
+   * - C1
+     - T+2
+     - Flow table read. The slot is ``base + (seq mod W)``.
+   * - C2
+     - T+3
+     - Slot table read, or the forward from C3. The differences
+       ``d = seq - tag`` and ``seq - start`` are formed here.
+   * - C3
+     - T+4
+     - Classification, slot table write and stamp.
+   * - C4
+     - T+5
+     - Verdict to the lane, drop report to the counters, re-send offered to
+       the egress.
+
+Because a lane requests at most once in nine cycles, the hold register has
+emptied before it is needed again, and the pipeline has no stall.
+Classification follows the table in the interface specification (section
+Classification).
+
+The slot table is written at the end of C3, so a commit two or more cycles
+behind reads the updated entry from the table. The commit directly behind is
+in C2 during that write, and C3 forwards its new slot entry into C2 when the
+two slots match. This forward is the only bypass in the commit path. For
+example, ranks 4 and 5 of a flow end seq 100 on lane 0 and lane 1 in the same
+cycle. Rank 4 commits first with count 3 and leaves the slot count at 4 in C3,
+while rank 5 sits in C2 behind it. Rank 5 takes the slot count of 4 from the
+forward and is applied with count 4 (the fifth contribution, phase 0) rather
+than with a second count 3.
+
+Setup and teardown reach the commit as ops from the control unit. An op is
+accepted, checked in the next cycle and applied at the end of that cycle, so it
+falls between two C1 reads of the flow table. Commits that read the flow table
+before it see the old flow state and commits after it the new one.
+
+The verdict
+~~~~~~~~~~~
+
+Each commit gets one verdict, on the lane it came from, in C4. A verdict that
+is not applied frees the entry at once. An applied verdict carries the fields
+below, which the entry keeps until its pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``stamp``
+     - A 16-bit count of applied commits, which increases in commit order.
+       Stamps are compared in serial arithmetic, and with at most eight
+       contributions waiting the comparison cannot meet a wrap.
+   * - ``slot``
+     - The slot of the contribution.
+   * - ``count``
+     - The number of contributions applied before it in its slot generation.
+       Its phase is ``count mod 4``.
+   * - ``complete``
+     - Set when it completes the group mask.
+   * - ``group_tag``, ``mask``
+     - The flow's, for the result descriptor.
+
+A retransmit is offered to the re-send queue in C4. When the queue has no room
+it is dropped and counted as re-send full in the same cycle, because the worker
+will send it again.
+
+The lane head and the pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An applied entry joins its lane's head queue, a four-deep shift queue of entry
+numbers in verdict order. The head fields are flops selected by the front entry
+number, which lets the scheduler see them early in the cycle. The scheduler
+also sees, for each entry of both lanes, whether it is waiting, with its stamp,
+slot and flow. A pop moves the head entry to read, and the next entry is the
+head from the following cycle. The datapath reads the four groups of the entry
+in the four cycles after the pass issues, and the read of group 3 frees the
+entry.
+
+For an idle block and ``m_axis_tready`` high, the completing contribution of a
+slot moves through the block on fixed cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Event
+   * - T
+     - ``tlast`` handshake on the lane
+   * - T+1 to T+4
+     - C0 to C3
+   * - T+5
+     - Verdict (C4)
+   * - T+6
+     - Entry queued at the lane head, scheduler decision
+   * - T+7
+     - Pass issues (cycle P), read of group 0
+   * - T+10
+     - Read of group 3, the entry is freed
+   * - T+32
+     - Result group 0 leaves the datapath (P+25) and is written to the store
+   * - T+33
+     - The stored result is valid
+   * - T+34
+     - The egress picks the descriptor
+   * - T+35
+     - Read of beat 0 from the result store
+   * - T+37
+     - First result beat on ``m_axis``
+
+Pass scheduler
+--------------
+
+The scheduler decides at most one pass every four cycles (``PASS_CYCLES``). Its
+candidates are the two lane heads and the abort request of the teardown walker.
+In the decision cycle it pops the heads that the pass uses, or accepts the
+abort, and pushes a result descriptor for a completing or abort pass. The pass
+itself leaves on ``sched_dp_pass_valid`` in the next cycle.
+
+Eligibility by commit order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The contributions of a slot must be applied in count order, because count k
+updates phase k mod 4 and the fold order is fixed. One lane's head queue keeps
+commit order by itself. Across the lanes, a head is not eligible while an entry
+of the other lane is waiting on the same slot with an older stamp. We give
+stamps in C3, and verdicts leave C4 in commit order. By the time a head becomes
+visible, the older contributions of the other lane are therefore already
+waiting.
+
+Merging
+~~~~~~~
+
+When both heads belong to the same slot and sequence number and their counts
+are consecutive, they go as one merged pass. Their phases differ, and the two
+update units of each element lane work side by side. For a merge, the partner
+head does not count as an older blocker. A pass whose last contribution
+completes the mask is a completing pass with total ``count + 1``. Any other
+pass is regular.
+
+For example, take a slot of a two-worker group. The frames of both workers for
+one sequence number end on different lanes while the scheduler is busy with
+other flows. When it is next free, both heads are waiting with counts 0 and 1,
+and the second completes the mask. One completing pass then updates phases 0
+and 1 and folds the slot.
+
+Holds
+~~~~~
+
+Regular passes are not held. A completing or abort pass is held while any of
+the following is true.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Hold
+     - Reason
+   * - A pass on the same slot was decided less than ``PASS_FOLD_GAP`` (6)
+       cycles before.
+     - The fold reads all four phases, and the accumulator writes of the
+       previous pass on the slot must have landed first.
+   * - The result queue is not ready.
+     - The descriptor is pushed in the decision cycle and must fit.
+   * - The egress reports the slot busy, meaning a queued or streaming send
+       reads the stored result of the slot with another sequence number.
+     - The fold would overwrite a stored result while it is still being sent,
+       for example a re-send of the previous generation.
+
+Because the completing contribution is the newest of its generation, the order
+rule already keeps it waiting until the other contributions of its slot have
+gone, or one of them is its merge partner. When one candidate is held, another
+may go. The priority is an eligible abort first, then a merged pass, then the
+eligible head with the older stamp.
+
+Worked example
+~~~~~~~~~~~~~~
+
+A flow has a group of four ranks. For one sequence number in slot 12, the
+contributions are committed in the order A (lane 0, count 0), B (lane 1,
+count 1), C (lane 1, count 2) and D (lane 0, count 3, complete). The scheduler
+was busy with other flows, and all four wait when it is next free in cycle t.
+Lane 0 holds A then D, and lane 1 holds B then C.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 16 54
+
+   * - Decision
+     - Lane 0 head
+     - Lane 1 head
+     - Outcome
+   * - t
+     - A
+     - B
+     - Merged regular pass on phases 0 and 1.
+   * - t+4
+     - D
+     - C
+     - C and D would merge into a completing pass, but slot 12 had a pass four
+       cycles ago, so the merge is held. D alone is blocked by the older C.
+       C is eligible and goes alone on phase 2.
+   * - t+8, t+9
+     - D
+     - (empty)
+     - D is held by the fold gap after C.
+   * - t+10
+     - D
+     - (empty)
+     - Completing pass on phase 3 with total 4. It folds the slot.
+
+Note that the held merge is split rather than delayed, because the older head
+may go alone. Had the merge waited two cycles, the slot would have completed in
+one pass decided at t+6.
+
+Datapath
+--------
+
+A pass issued in cycle P streams element group g (elements 16g to 16g+15) in
+cycle P+g. Each step of a group sits at a fixed stage after its issue, and the
+datapath has no stalls and no handshakes. Each of the 16 element lanes holds
+two update units, one for each contribution of a merged pass, and one fold,
+which comes to five TwoSum nodes and nine adders per element lane.
+
+An update unit computes ``(s, e) = TwoSum(S, x)``, writes s back as the new S
+and adds e to C. For a count below 4 we take S and C as -0 instead of the RAM
+words, which is why the accumulators need no clearing. A completing pass writes
+nothing back. Its updated phases go from the update units straight into the
+fold, the other phases come from the RAM, and a phase at or above the pass's
+total is taken as -0. An abort pass updates nothing and folds what the RAM
+holds.
+
+Group schedule
+~~~~~~~~~~~~~~
+
+Group g of a pass issued in cycle P is in stage n in cycle P+g+n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - s0
+     - Ingress read, S read of the updated phases
+   * - s1
+     - Ingress and S data into the update operands
+   * - s2
+     - TwoSum(S, x) issues
+   * - s3
+     - S read of the other phases (fold)
+   * - s4
+     - C read of the updated phases
+   * - s5
+     - C data into the compensation operand
+   * - s6
+     - (s, e) out, S write, C + e issues, fold S operands selected
+   * - s7
+     - C read of the other phases (fold), TwoSum(S0, S1) and TwoSum(S2, S3)
+       issue
+   * - s9
+     - C + e out, C write, fold C operands selected
+   * - s10
+     - C0 + C1 and C2 + C3 issue
+   * - s11
+     - TwoSum(u, v) and f + g issue
+   * - s13
+     - (C0 + C1) + (C2 + C3) issues
+   * - s15
+     - (f + g) + h issues
+   * - s18
+     - t = ((f + g) + h) + c issues
+   * - s21
+     - r = w + t issues
+   * - s24
+     - r out, NaN test
+   * - s25
+     - Result group to the egress
+
+Recurrence loops
+~~~~~~~~~~~~~~~~
+
+Two loops go through the accumulator RAMs. The S loop runs from the S read at
+s0 to the S write at s6, seven cycles. The C loop runs from the C read at s4 to
+the C write at s9, six cycles. C is read later than S because the TwoSum error
+only arrives at s6.
+
+A (slot, phase) pair comes back at the earliest eight cycles later. Two merged
+passes on one slot use phases k, k+1 and then k+2, k+3, and a third merged pass
+four cycles later returns to phase k. A write in the eighth cycle would fall in
+the cycle of that read, and a 1R1W RAM returns the old word for a read and a
+write of one address in one cycle. Both loops must therefore close within
+seven cycles, which they do with one cycle to spare for C. With single
+contributions a pair comes back only every four passes. The datapath checker
+asserts that no accumulator word is read while a write to it is in flight.
+
+The update read and the fold read of a phase share the single read port of each
+group RAM. The fold reads run three stages behind the update reads and passes
+are at least four cycles apart. The two reads of one cycle therefore name
+different groups, which live in different RAMs.
+
+The fold reads at s3 and s7 see all writes of a pass issued four or more
+cycles earlier. The datapath alone would therefore accept a completing pass
+four cycles after the previous pass on its slot. The scheduler still applies
+the six-cycle ``PASS_FOLD_GAP`` of the package.
+
+Fold tree
+~~~~~~~~~
+
+The fold of each element follows the order fixed in the interface
+specification (section Summation).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 14 14 16
+
+   * - Operation
+     - Issue
+     - Result
+     - Unit
+   * - ``(u, f) = TwoSum(S0, S1)``, ``(v, g) = TwoSum(S2, S3)``
+     - s7
+     - s11
+     - TwoSum
+   * - ``C0 + C1``, ``C2 + C3``
+     - s10
+     - s13
+     - adder
+   * - ``(w, h) = TwoSum(u, v)``
+     - s11
+     - s15
+     - TwoSum
+   * - ``f + g``
+     - s11
+     - s14
+     - adder
+   * - ``c = (C0 + C1) + (C2 + C3)``
+     - s13
+     - s16
+     - adder
+   * - ``(f + g) + h``
+     - s15
+     - s18
+     - adder
+   * - ``t = ((f + g) + h) + c``
+     - s18
+     - s21
+     - adder
+   * - ``r = RN(w + t)``
+     - s21
+     - s24
+     - adder
+
+Delay lines hold w for six cycles and c for two. The adders and TwoSum nodes
+return the canonical quiet NaN ``0x7FC00000`` for any NaN result, and the fold
+output needs no fix-up. At s24 the datapath tests the 16 results of a group for
+NaN and sends the OR with the group as its invalid bit.
+
+Memories
+--------
+
+All RAMs go through ``ina_ram_1r1w``. A depth of 128 with a width that is a
+multiple of 64 is built from ASAP7 ``fakeregfile_128x64`` macros side by side,
+and any other shape is a flop array of at most 4,096 bits. Read data appears in
+the cycle after the read. No macro needs a write mask, because all writes
+fill whole 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 12 24 16
+
+   * - Memory
+     - Organization
+     - Size
+     - Ports
+     - Built from
+   * - Accumulator S, one phase
+     - Four RAMs, one per element group, of 128 slots x 512 b, address = slot
+     - 32 KiB
+     - 1R1W per RAM, 512 b read (update or fold), 512 b write
+     - 32 macros
+   * - Accumulator C, one phase
+     - Same as S
+     - 32 KiB
+     - Same as S
+     - 32 macros
+   * - Accumulator, all four phases
+     - 32 RAMs
+     - 256 KiB
+     -
+     - 256 macros
+   * - Result store
+     - Eight RAMs, one per beat, of 128 slots x 256 b
+     - 32 KiB
+     - 512 b write (two RAMs), 256 b read (one RAM)
+     - 32 macros
+   * - Ingress buffer, one lane
+     - Two banks (even and odd beats) of 16 x 256 b, address = entry and group
+     - 1 KiB
+     - 256 b write, 512 b read (both banks)
+     - Flops
+
+Flow and slot state, the per-slot flags of the result store, the head queues
+and the send queues are flops, because they need several reads in one cycle.
+The RAM contents are not cleared, because their validity comes from counts,
+tags and states.
+
+Egress
+------
+
+Queues
+~~~~~~
+
+The result queue takes the descriptors of completing and abort passes from the
+scheduler. They are pushed in the decision cycle, so the queue also counts the
+passes still in the fold. The re-send queue takes the re-sends from C4 of the
+commit. Both are shift queues of eight descriptors (``RESULT_QUEUE_DEPTH``,
+``RESEND_QUEUE_DEPTH``) in flops, with all entries visible to the busy queries.
+Their ready outputs are registered and do not count a pop of the same cycle.
+Ready promises room for one push in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 22 36
+
+   * - Source
+     - Kind
+     - ``tdest``
+     - Bitmap
+   * - Completing pass
+     - result
+     - group tag
+     - group mask
+   * - Abort pass
+     - aborted
+     - group tag
+     - contributors
+   * - Retransmit
+     - re-send
+     - rank
+     - group mask
+
+Result store validity
+~~~~~~~~~~~~~~~~~~~~~
+
+For each slot the store keeps a valid bit, the flow and sequence number of the
+stored result, and its invalid flag, all in flops. Pushing a result or aborted
+descriptor clears the valid bit of its slot and records its flow. The write of
+group 0 from the datapath sets the bit again with its sequence number, and the
+invalid flag is the OR over the four group writes. A queue head can start when
+its slot is valid and the stored flow and sequence number equal the
+descriptor's. The check is registered, and a head can start one cycle after
+group 0 lands. Since a send reads one beat (half a group) a cycle and the
+datapath writes one group a cycle, the reads stay behind the writes.
+
+Stream master
+~~~~~~~~~~~~~
+
+The stream master takes the two queue heads round-robin at packet boundaries,
+but only heads that can start. When both can start it takes the queue that it
+did not take last. A picked send waits in a one-entry stage while the current
+send issues its eight beat reads. The read data pass a read stage into a
+three-beat output queue whose front entry drives ``m_axis``, and a read issues
+only when the output queue has room for its data. Packets therefore leave back
+to back when the next one can start, and the outputs hold while ``tready`` is
+low. The invalid flag is read with the last beat.
+
+A retransmit can arrive while its result is still folding. Suppose rank 1 of a
+flow retransmits seq 77 just after the contribution of rank 3 completed it in
+slot 20. The slot is done and d = 0, and C4 queues a re-send of (slot 20,
+seq 77). Slot 20 either is not valid or still holds the previous generation.
+The re-send head cannot start and waits, while the result queue goes on. The
+completing pass is not held by this re-send, because the busy query counts only
+sends of another sequence number. When group 0 of seq 77 lands, both the result
+and the re-send can start, and they leave one after the other.
+
+Busy and flow queries
+~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler asks three slot queries each cycle, the (slot, seq) of the
+lane 0 head, of the lane 1 head and of the abort request, and gets the answers
+in the same cycle. A query is busy when any send reads its slot with another
+sequence number. The teardown walker asks one flow query, which is busy when
+any send belongs to its flow. Both queries look at all entries of the two
+queues, the picked and the current send, the read stage and the beats in the
+output queue. A send therefore counts until its last beat has left the port.
+
+Teardown
+--------
+
+A teardown makes the flow draining at its point in the commit order. Later
+commits of the flow are dropped as inactive, while earlier ones are still
+applied. The walker in ``ina_teardown`` then finishes the flow in the steps
+below, one flow at a time, taking the lowest-numbered draining flow first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Step
+     - Work
+   * - Load
+     - Reads the base, window and group tag of the flow.
+   * - Lanes
+     - Waits until no entry of either lane is waiting with the flow and no
+       commit of the flow that read it as active is in C2 to C4.
+   * - Scan
+     - Looks at one slot of the range a cycle, from the base upward.
+   * - Abort
+     - For an active slot, offers an abort request (slot, tag, count, bitmap,
+       group tag) until the scheduler takes it, then goes back to scanning.
+   * - Settle
+     - Waits one cycle, so that the descriptor of the last abort is in the
+       result queue.
+   * - Egress
+     - Waits until the flow query shows no queued or streaming send of the
+       flow.
+   * - Release
+     - Frees the slots of the range and sets the flow idle. Teardown-done
+       pulses to the control unit one cycle later.
+
+The lanes step exists because a contribution committed before the teardown may
+still wait at a lane head. If the walker freed the range under it, a new flow
+on the same slots could wait behind it indefinitely. Fresh slots need no abort,
+and a done slot's result is already queued, which the egress step waits for.
+The range is freed last so that a new flow set up on it cannot overwrite a
+result that is still on its way out.
+
+As an example, a flow with W = 2 owns slots 10 and 11. Slot 10 completed
+seq 40, rank 1 lost the result, rank 0 has started seq 42 in slot 10, and
+rank 1's retransmit of seq 40 has queued a re-send. The teardown now finds
+slot 10 active with one contribution of seq 42 and offers an abort. The abort
+pass is held, because the re-send of seq 40 still reads slot 10. Once the
+re-send has left, the abort pass goes, the aborted result of seq 42 is queued
+and sent, and only then are slots 10 and 11 freed. Other flows run on
+throughout.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through ``ina_reset_sync``,
+two flops, and all units run from the synchronized reset. Reset returns all
+control state to idle: flows idle and slots free, buffer entries free, head
+queues and send queues empty, the commit pipeline, scheduler, datapath stages
+and stream master empty, the stamp counter at zero, and the registers, counters
+and interrupt at their reset values. RAM contents, datapath operands and queue
+descriptors are not reset, because each use of them is qualified by a valid
+bit, count or state that is reset.
+
+The lane ``tready`` flops and the egress ``tvalid`` are reset low, and
+``tready`` rises on the first clock after the synchronized reset is released.
+A reset in mid-traffic discards the contributions in the block and any result
+packet that is partly sent. The interface specification (section Clock and
+reset) says what the receiver does with the open packet.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Figure
+   * - Pass issue
+     - One pass every four cycles. Both lanes at line rate bring two
+       contributions every nine cycles, which take eight of nine cycles
+       without merges.
+   * - Egress
+     - A result is eight beats. Two-worker groups with both lanes at line rate
+       complete one slot every nine cycles, which loads the port to 8/9.
+   * - Latency, unloaded
+     - 37 cycles from ``tlast`` to the first result beat, the sum of the fixed
+       stages listed in `The lane head and the pass`_ (requirement 80). An
+       estimate made before the RTL gave 31 to 35 cycles.
+   * - Latency, both lanes saturated
+     - 45 to 76 cycles with use case 1 traffic (requirement 128), including
+       the wait in the result queue. This is an estimate from a cycle model
+       of the scheduling rules, made before the RTL, and it assumed the
+       shorter unloaded latency of that estimate.
+   * - fp32 add, TwoSum
+     - Three and four pipeline stages.
+
+A burst in which both lanes complete two-worker slots back to back makes
+results at twice the rate of the single 256-bit port. The result queue then
+grows and the latency of the later results passes 128 cycles, which no single
+egress of this width can avoid. The top-level tests measure the latency of each
+result, in this burst as well as with use case 1 traffic.
