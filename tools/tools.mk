@@ -12,3 +12,13 @@ SIM_SEED ?= --seed
 ELAB_CMD = gatesyn lint --top ina_top --rules chip --no-latches \
   --blackbox fakeregfile_128x64 --ours rtl/macros/fakeregfile_128x64.sv \
   -f rtl/ina.f
+
+# Synthesis of one top at the slow corner, with its report check. Arguments:
+# top, file list, constraints and the build folder.
+SYNTH_CMD ?= tools/synth.sh
+
+.PHONY: check-tools
+check-tools:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
