@@ -1,0 +1,241 @@
+// Result egress
+//
+// Completing and abort passes queue a descriptor in the result queue and the
+// commit queues re-sends in the re-send queue. The datapath writes folded
+// results into the result store, and the stream master sends a queued
+// descriptor once its stored result is there. The slot and flow queries look
+// at every queued descriptor and every send still in the stream.
+module ina_egress
+  import ina_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // Result descriptors and slot queries from the scheduler
+    input  logic                                sched_egress_result_valid,
+    input  ina_send_desc_t                      sched_egress_result,
+    output logic                                egress_sched_result_ready,
+    input  ina_slot_query_t [      NUM_LANES:0] sched_egress_query,
+    output logic            [      NUM_LANES:0] egress_sched_busy,
+    // Re-sends and the teardown flow query from the commit
+    input  logic                                commit_egress_resend_valid,
+    input  ina_send_desc_t                      commit_egress_resend,
+    output logic                                egress_commit_resend_ready,
+    input  logic            [       FLOW_W-1:0] commit_egress_flow_query,
+    output logic                                egress_commit_flow_busy,
+    // Folded groups
+    input  logic                                dp_egress_result_valid,
+    input  ina_result_wr_t                      dp_egress_result,
+    // Result port
+    output logic                                m_axis_tvalid,
+    input  logic                                m_axis_tready,
+    output logic            [       BEAT_W-1:0] m_axis_tdata,
+    output logic                                m_axis_tlast,
+    output logic            [       DEST_W-1:0] m_axis_tdest,
+    output logic            [EGRESS_USER_W-1:0] m_axis_tuser,
+    output ina_send_event_t                     egress_ctrl_event
+);
+
+  localparam int unsigned QUEUES = 2;
+  localparam int unsigned RESULT_QUEUE = 0;
+  localparam int unsigned RESEND_QUEUE = 1;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned STREAM_SENDS = OUT_DEPTH + 3;
+  localparam int unsigned RESULT_SENDS = RESULT_QUEUE_DEPTH + 1;
+  localparam int unsigned RESEND_SENDS = RESEND_QUEUE_DEPTH + 1;
+  localparam int unsigned ALL_SENDS = RESULT_SENDS + RESEND_SENDS + STREAM_SENDS;
+
+  // Queues
+  logic                                                     result_queue_valid;
+  ina_send_desc_t                                           result_queue_head;
+  logic                                                     result_stage_valid;
+  ina_send_desc_t                                           result_stage;
+  logic             [   RESULT_QUEUE_DEPTH-1:0]             result_queue_entry_valid;
+  ina_send_desc_t   [   RESULT_QUEUE_DEPTH-1:0]             result_queue_entry;
+  logic                                                     resend_queue_valid;
+  ina_send_desc_t                                           resend_queue_head;
+  logic                                                     resend_stage_valid;
+  // The queries read only the flow, slot and seq of a staged re-send
+  /* verilator lint_off UNUSEDSIGNAL */
+  ina_send_desc_t                                           resend_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [   RESEND_QUEUE_DEPTH-1:0]             resend_queue_entry_valid;
+  ina_send_desc_t   [   RESEND_QUEUE_DEPTH-1:0]             resend_queue_entry;
+
+  // Stream and store
+  logic             [               QUEUES-1:0]             queue_stream_valid;
+  ina_send_desc_t   [               QUEUES-1:0]             queue_stream_head;
+  logic             [               QUEUES-1:0]             stream_queue_pop;
+  logic             [               QUEUES-1:0][SLOT_W-1:0] stream_store_lookup_slot;
+  logic             [               QUEUES-1:0]             store_stream_valid;
+  logic             [               QUEUES-1:0][FLOW_W-1:0] store_stream_flow;
+  logic             [               QUEUES-1:0][ SEQ_W-1:0] store_stream_seq;
+  logic                                                     stream_store_rd_valid;
+  logic             [               SLOT_W-1:0]             stream_store_rd_slot;
+  logic             [$clog2(PAYLOAD_BEATS)-1:0]             stream_store_rd_beat;
+  logic             [               BEAT_W-1:0]             store_stream_rd_data;
+  logic                                                     store_stream_rd_invalid;
+  logic             [         STREAM_SENDS-1:0]             stream_send_valid;
+  logic             [         STREAM_SENDS-1:0][FLOW_W-1:0] stream_send_flow;
+  logic             [         STREAM_SENDS-1:0][SLOT_W-1:0] stream_send_slot;
+  logic             [         STREAM_SENDS-1:0][ SEQ_W-1:0] stream_send_seq;
+  ina_egress_user_t                                         stream_user;
+
+  // Every queued or streaming send
+  logic             [            ALL_SENDS-1:0]             send_valid;
+  logic             [            ALL_SENDS-1:0][FLOW_W-1:0] send_flow;
+  logic             [            ALL_SENDS-1:0][SLOT_W-1:0] send_slot;
+  logic             [            ALL_SENDS-1:0][ SEQ_W-1:0] send_seq;
+
+  // Result queue
+  ina_send_queue #(
+      .DEPTH(RESULT_QUEUE_DEPTH)
+  ) u_result_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (sched_egress_result_valid),
+      .push_desc  (sched_egress_result),
+      .push_ready (egress_sched_result_ready),
+      .pop        (stream_queue_pop[RESULT_QUEUE]),
+      .head_valid (result_queue_valid),
+      .head_desc  (result_queue_head),
+      .stage_valid(result_stage_valid),
+      .stage_desc (result_stage),
+      .entry_valid(result_queue_entry_valid),
+      .entry_desc (result_queue_entry)
+  );
+
+  // Re-send queue
+  ina_send_queue #(
+      .DEPTH(RESEND_QUEUE_DEPTH)
+  ) u_resend_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (commit_egress_resend_valid),
+      .push_desc  (commit_egress_resend),
+      .push_ready (egress_commit_resend_ready),
+      .pop        (stream_queue_pop[RESEND_QUEUE]),
+      .head_valid (resend_queue_valid),
+      .head_desc  (resend_queue_head),
+      .stage_valid(resend_stage_valid),
+      .stage_desc (resend_stage),
+      .entry_valid(resend_queue_entry_valid),
+      .entry_desc (resend_queue_entry)
+  );
+
+  assign queue_stream_valid[RESULT_QUEUE]       = result_queue_valid;
+  assign queue_stream_valid[RESEND_QUEUE]       = resend_queue_valid;
+  assign queue_stream_head[RESULT_QUEUE]        = result_queue_head;
+  assign queue_stream_head[RESEND_QUEUE]        = resend_queue_head;
+  assign stream_store_lookup_slot[RESULT_QUEUE] = result_queue_head.slot;
+  assign stream_store_lookup_slot[RESEND_QUEUE] = resend_queue_head.slot;
+
+  // Result store
+  ina_result_store #(
+      .LOOKUPS(QUEUES)
+  ) u_store (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .clear_valid            (sched_egress_result_valid),
+      .clear_slot             (sched_egress_result.slot),
+      .clear_flow             (sched_egress_result.flow),
+      .dp_store_wr_valid      (dp_egress_result_valid),
+      .dp_store_wr            (dp_egress_result),
+      .lookup_slot            (stream_store_lookup_slot),
+      .lookup_valid           (store_stream_valid),
+      .lookup_flow            (store_stream_flow),
+      .lookup_seq             (store_stream_seq),
+      .stream_store_rd_valid  (stream_store_rd_valid),
+      .stream_store_rd_slot   (stream_store_rd_slot),
+      .stream_store_rd_beat   (stream_store_rd_beat),
+      .store_stream_rd_data   (store_stream_rd_data),
+      .store_stream_rd_invalid(store_stream_rd_invalid)
+  );
+
+  // Stream master
+  ina_egress_stream #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_stream (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .queue_stream_valid     (queue_stream_valid),
+      .queue_stream_head      (queue_stream_head),
+      .stream_queue_pop       (stream_queue_pop),
+      .store_stream_valid     (store_stream_valid),
+      .store_stream_flow      (store_stream_flow),
+      .store_stream_seq       (store_stream_seq),
+      .stream_store_rd_valid  (stream_store_rd_valid),
+      .stream_store_rd_slot   (stream_store_rd_slot),
+      .stream_store_rd_beat   (stream_store_rd_beat),
+      .store_stream_rd_data   (store_stream_rd_data),
+      .store_stream_rd_invalid(store_stream_rd_invalid),
+      .stream_send_valid      (stream_send_valid),
+      .stream_send_flow       (stream_send_flow),
+      .stream_send_slot       (stream_send_slot),
+      .stream_send_seq        (stream_send_seq),
+      .m_axis_tvalid          (m_axis_tvalid),
+      .m_axis_tready          (m_axis_tready),
+      .m_axis_tdata           (m_axis_tdata),
+      .m_axis_tlast           (m_axis_tlast),
+      .m_axis_tdest           (m_axis_tdest),
+      .m_axis_tuser           (stream_user),
+      .egress_ctrl_event      (egress_ctrl_event)
+  );
+
+  assign m_axis_tuser = stream_user;
+
+  // Every send in one list
+  always_comb begin
+    for (int unsigned index = 0; index < RESULT_QUEUE_DEPTH; index++) begin
+      send_valid[index] = result_queue_entry_valid[index];
+      send_flow[index]  = result_queue_entry[index].flow;
+      send_slot[index]  = result_queue_entry[index].slot;
+      send_seq[index]   = result_queue_entry[index].seq;
+    end
+    send_valid[RESULT_QUEUE_DEPTH] = result_stage_valid;
+    send_flow[RESULT_QUEUE_DEPTH]  = result_stage.flow;
+    send_slot[RESULT_QUEUE_DEPTH]  = result_stage.slot;
+    send_seq[RESULT_QUEUE_DEPTH]   = result_stage.seq;
+
+    for (int unsigned index = 0; index < RESEND_QUEUE_DEPTH; index++) begin
+      send_valid[RESULT_SENDS+index] = resend_queue_entry_valid[index];
+      send_flow[RESULT_SENDS+index]  = resend_queue_entry[index].flow;
+      send_slot[RESULT_SENDS+index]  = resend_queue_entry[index].slot;
+      send_seq[RESULT_SENDS+index]   = resend_queue_entry[index].seq;
+    end
+    send_valid[RESULT_SENDS+RESEND_QUEUE_DEPTH] = resend_stage_valid;
+    send_flow[RESULT_SENDS+RESEND_QUEUE_DEPTH]  = resend_stage.flow;
+    send_slot[RESULT_SENDS+RESEND_QUEUE_DEPTH]  = resend_stage.slot;
+    send_seq[RESULT_SENDS+RESEND_QUEUE_DEPTH]   = resend_stage.seq;
+
+    for (int unsigned index = 0; index < STREAM_SENDS; index++) begin
+      send_valid[RESULT_SENDS+RESEND_SENDS+index] = stream_send_valid[index];
+      send_flow[RESULT_SENDS+RESEND_SENDS+index]  = stream_send_flow[index];
+      send_slot[RESULT_SENDS+RESEND_SENDS+index]  = stream_send_slot[index];
+      send_seq[RESULT_SENDS+RESEND_SENDS+index]   = stream_send_seq[index];
+    end
+  end
+
+  // Slot queries: a send of another seq still reads the slot
+  always_comb begin
+    for (int unsigned query = 0; query <= NUM_LANES; query++) begin
+      egress_sched_busy[query] = 1'b0;
+      for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+        if (send_valid[index] && (send_slot[index] == sched_egress_query[query].slot)
+            && (send_seq[index] != sched_egress_query[query].seq)) begin
+          egress_sched_busy[query] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flow query of the teardown
+  always_comb begin
+    egress_commit_flow_busy = 1'b0;
+    for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+      if (send_valid[index] && (send_flow[index] == commit_egress_flow_query)) begin
+        egress_commit_flow_busy = 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,302 @@
+// Egress assertions
+
+// The checker reads only some fields of the descriptor and result structs
+/* verilator lint_off UNUSEDSIGNAL */
+module ina_egress_chk
+  import ina_pkg::*;
+#(
+    parameter int unsigned STREAM_SENDS = 6,
+    parameter int unsigned ALL_SENDS = 24,
+    parameter int unsigned CUR_SEND = 1
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    sched_egress_result_valid,
+    input ina_send_desc_t                                          sched_egress_result,
+    input logic                                                    egress_sched_result_ready,
+    input logic                                                    commit_egress_resend_valid,
+    input logic                                                    egress_commit_resend_ready,
+    input logic                                                    dp_egress_result_valid,
+    input ina_result_wr_t                                          dp_egress_result,
+    input logic                                                    m_axis_tvalid,
+    input logic                                                    m_axis_tready,
+    input logic            [               BEAT_W-1:0]             m_axis_tdata,
+    input logic                                                    m_axis_tlast,
+    input logic            [               DEST_W-1:0]             m_axis_tdest,
+    input logic            [        EGRESS_USER_W-1:0]             m_axis_tuser,
+    input ina_send_event_t                                         egress_ctrl_event,
+    // Queues
+    input logic                                                    result_stage_valid,
+    input logic            [   RESULT_QUEUE_DEPTH-1:0]             result_queue_entry_valid,
+    input logic                                                    resend_stage_valid,
+    input logic            [   RESEND_QUEUE_DEPTH-1:0]             resend_queue_entry_valid,
+    input ina_send_desc_t                                          result_stage,
+    input logic            [            ALL_SENDS-1:0]             send_valid,
+    input logic            [            ALL_SENDS-1:0][SLOT_W-1:0] send_slot,
+    input logic            [            ALL_SENDS-1:0][ SEQ_W-1:0] send_seq,
+    input logic            [                      1:0]             queue_stream_valid,
+    input ina_send_desc_t  [                      1:0]             queue_stream_head,
+    input logic            [                      1:0]             stream_queue_pop,
+    input logic            [                      1:0]             store_stream_valid,
+    input logic            [                      1:0][FLOW_W-1:0] store_stream_flow,
+    input logic            [                      1:0][ SEQ_W-1:0] store_stream_seq,
+    // Stream
+    input logic                                                    stream_store_rd_valid,
+    input logic            [               SLOT_W-1:0]             stream_store_rd_slot,
+    input logic            [$clog2(PAYLOAD_BEATS)-1:0]             stream_store_rd_beat,
+    input logic            [         STREAM_SENDS-1:0]             stream_send_valid,
+    input logic            [         STREAM_SENDS-1:0][FLOW_W-1:0] stream_send_flow,
+    input logic            [         STREAM_SENDS-1:0][SLOT_W-1:0] stream_send_slot,
+    input logic            [         STREAM_SENDS-1:0][ SEQ_W-1:0] stream_send_seq
+);
+
+  localparam int unsigned QUEUES = 2;
+  localparam int unsigned BEAT_IDX_W = $clog2(PAYLOAD_BEATS);
+
+  ina_egress_user_t                                   user;
+  ina_egress_user_t                                   packet_user_q;
+  logic             [     DEST_W-1:0]                 packet_dest_q;
+  logic             [ BEAT_IDX_W-1:0]                 packet_beat_q;
+  logic                                               handshake;
+
+  // Groups written per slot since its last result descriptor
+  logic             [  NUM_SLOTS-1:0][NUM_GROUPS-1:0] written_groups_q;
+  logic             [  NUM_SLOTS-1:0][     SEQ_W-1:0] written_seq_q;
+  logic             [  NUM_SLOTS-1:0][    FLOW_W-1:0] pushed_flow_q;
+  logic             [GROUP_IDX_W-1:0]                 read_group;
+  logic                                               overwrite_in_use;
+
+  // Round robin skips of a head that could start
+  logic             [     QUEUES-1:0]                 head_can_start;
+  logic             [     QUEUES-1:0]                 skipped_q;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The checks sample the asynchronous reset to stay quiet while it is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  assign user      = ina_egress_user_t'(m_axis_tuser);
+  assign handshake = m_axis_tvalid && m_axis_tready;
+
+  // Packet tracking at the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_beat_q <= '0;
+      packet_user_q <= '0;
+      packet_dest_q <= '0;
+    end else if (handshake) begin
+      packet_beat_q <= packet_beat_q + 1'b1;
+      if (packet_beat_q == '0) begin
+        packet_user_q <= user;
+        packet_dest_q <= m_axis_tdest;
+      end
+    end
+  end
+
+  // Store tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_groups_q <= '0;
+      written_seq_q    <= '0;
+      pushed_flow_q    <= '0;
+    end else begin
+      if (sched_egress_result_valid) begin
+        written_groups_q[sched_egress_result.slot] <= '0;
+        pushed_flow_q[sched_egress_result.slot]    <= sched_egress_result.flow;
+      end
+      if (dp_egress_result_valid) begin
+        if (dp_egress_result.group == '0) begin
+          written_groups_q[dp_egress_result.slot] <= NUM_GROUPS'(1);
+          written_seq_q[dp_egress_result.slot]    <= dp_egress_result.seq;
+        end else begin
+          written_groups_q[dp_egress_result.slot][dp_egress_result.group] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign read_group = GROUP_IDX_W'(stream_store_rd_beat / BEATS_PER_GROUP);
+
+  // A queued or streaming send of another seq on the written slot
+  always_comb begin
+    overwrite_in_use = 1'b0;
+    for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+      if (send_valid[index] && (send_slot[index] == dp_egress_result.slot)
+          && (send_seq[index] != dp_egress_result.seq)) begin
+        overwrite_in_use = 1'b1;
+      end
+    end
+  end
+
+  // Fairness bookkeeping
+  always_comb begin
+    for (int unsigned queue = 0; queue < QUEUES; queue++) begin
+      head_can_start[queue] = queue_stream_valid[queue] && store_stream_valid[queue]
+                              && (store_stream_flow[queue] == queue_stream_head[queue].flow)
+                              && (store_stream_seq[queue] == queue_stream_head[queue].seq);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipped_q <= '0;
+    end else begin
+      for (int unsigned queue = 0; queue < QUEUES; queue++) begin
+        if (stream_queue_pop[queue] || !head_can_start[queue]) begin
+          skipped_q[queue] <= 1'b0;
+        end else if (stream_queue_pop[QUEUES-1-queue]) begin
+          skipped_q[queue] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stream master rules
+  /* verilator lint_off SYNCASYNCNET */
+  a_reset_idle :
+  assert property (disable iff (1'b0) !rst_n |->
+    !m_axis_tvalid && !egress_sched_result_ready && !egress_commit_resend_ready);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_hold_while_stalled :
+  assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tdest
+  ) && $stable(
+      m_axis_tuser
+  ));
+
+  a_last_on_eighth :
+  assert property (m_axis_tvalid |->
+    (m_axis_tlast == (packet_beat_q == BEAT_IDX_W'(PAYLOAD_BEATS - 1))));
+
+  a_first_on_first :
+  assert property (m_axis_tvalid |-> (user.first == (packet_beat_q == '0)));
+
+  a_invalid_on_last :
+  assert property (m_axis_tvalid && !m_axis_tlast |-> !user.invalid);
+
+  a_packet_fields_constant :
+  assert property (m_axis_tvalid && (packet_beat_q != '0) |->
+    (user.kind == packet_user_q.kind) && (user.flow == packet_user_q.flow)
+    && (user.seq == packet_user_q.seq) && (user.bitmap == packet_user_q.bitmap)
+    && (m_axis_tdest == packet_dest_q));
+
+  a_event_at_last :
+  assert property ((handshake && m_axis_tlast)
+    == (egress_ctrl_event.result || egress_ctrl_event.aborted || egress_ctrl_event.resend));
+
+  a_event_one_kind :
+  assert property ($onehot0(
+      {egress_ctrl_event.result, egress_ctrl_event.aborted, egress_ctrl_event.resend}
+  ));
+
+  a_event_kind :
+  assert property (handshake && m_axis_tlast |->
+    (egress_ctrl_event.result == (user.kind == SEND_RESULT))
+    && (egress_ctrl_event.aborted == (user.kind == SEND_ABORTED))
+    && (egress_ctrl_event.resend == (user.kind == SEND_RESEND))
+    && (egress_ctrl_event.invalid == user.invalid));
+
+  a_event_invalid_at_last :
+  assert property (egress_ctrl_event.invalid |-> handshake && m_axis_tlast);
+
+  // Queues
+  a_result_push_fits :
+  assert property (sched_egress_result_valid |-> egress_sched_result_ready);
+
+  a_resend_push_fits :
+  assert property (commit_egress_resend_valid |-> egress_commit_resend_ready);
+
+  a_result_queue_no_overflow :
+  assert property (result_stage_valid && (&result_queue_entry_valid) |-> stream_queue_pop[0]);
+
+  a_resend_queue_no_overflow :
+  assert property (resend_stage_valid && (&resend_queue_entry_valid) |-> stream_queue_pop[1]);
+
+  a_result_push_kind :
+  assert property (sched_egress_result_valid |-> (sched_egress_result.kind != SEND_RESEND));
+
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
+    a_pop_valid_head :
+    assert property (stream_queue_pop[queue] |-> queue_stream_valid[queue]);
+
+    a_pop_can_start :
+    assert property (stream_queue_pop[queue] |-> head_can_start[queue]);
+
+    a_round_robin :
+    assert property (skipped_q[queue] && head_can_start[queue] |->
+      !stream_queue_pop[QUEUES-1-queue]);
+  end
+
+  // Result store
+  a_read_after_write :
+  assert property (stream_store_rd_valid |->
+    stream_send_valid[CUR_SEND] && (stream_send_slot[CUR_SEND] == stream_store_rd_slot)
+    && written_groups_q[stream_store_rd_slot][read_group]
+    && (written_seq_q[stream_store_rd_slot] == stream_send_seq[CUR_SEND])
+    && (pushed_flow_q[stream_store_rd_slot] == stream_send_flow[CUR_SEND]));
+
+  a_groups_in_order :
+  assert property (dp_egress_result_valid && (dp_egress_result.group != '0) |->
+    written_groups_q[dp_egress_result.slot][dp_egress_result.group-1'b1]
+    && (written_seq_q[dp_egress_result.slot] == dp_egress_result.seq));
+
+  a_no_clear_on_write :
+  assert property (result_stage_valid && dp_egress_result_valid |->
+    (result_stage.slot != dp_egress_result.slot));
+
+  a_no_overwrite_in_use :
+  assert property (dp_egress_result_valid |-> !overwrite_in_use);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind ina_egress ina_egress_chk #(
+    .STREAM_SENDS(STREAM_SENDS),
+    .ALL_SENDS   (ALL_SENDS)
+) u_egress_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sched_egress_result_valid (sched_egress_result_valid),
+    .sched_egress_result       (sched_egress_result),
+    .egress_sched_result_ready (egress_sched_result_ready),
+    .commit_egress_resend_valid(commit_egress_resend_valid),
+    .egress_commit_resend_ready(egress_commit_resend_ready),
+    .dp_egress_result_valid    (dp_egress_result_valid),
+    .dp_egress_result          (dp_egress_result),
+    .m_axis_tvalid             (m_axis_tvalid),
+    .m_axis_tready             (m_axis_tready),
+    .m_axis_tdata              (m_axis_tdata),
+    .m_axis_tlast              (m_axis_tlast),
+    .m_axis_tdest              (m_axis_tdest),
+    .m_axis_tuser              (m_axis_tuser),
+    .egress_ctrl_event         (egress_ctrl_event),
+    .result_stage_valid        (result_stage_valid),
+    .result_queue_entry_valid  (result_queue_entry_valid),
+    .resend_stage_valid        (resend_stage_valid),
+    .resend_queue_entry_valid  (resend_queue_entry_valid),
+    .result_stage              (result_stage),
+    .send_valid                (send_valid),
+    .send_slot                 (send_slot),
+    .send_seq                  (send_seq),
+    .queue_stream_valid        (queue_stream_valid),
+    .queue_stream_head         (queue_stream_head),
+    .stream_queue_pop          (stream_queue_pop),
+    .store_stream_valid        (store_stream_valid),
+    .store_stream_flow         (store_stream_flow),
+    .store_stream_seq          (store_stream_seq),
+    .stream_store_rd_valid     (stream_store_rd_valid),
+    .stream_store_rd_slot      (stream_store_rd_slot),
+    .stream_store_rd_beat      (stream_store_rd_beat),
+    .stream_send_valid         (stream_send_valid),
+    .stream_send_flow          (stream_send_flow),
+    .stream_send_slot          (stream_send_slot),
+    .stream_send_seq           (stream_send_seq)
+);
