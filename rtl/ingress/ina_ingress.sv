@@ -113,7 +113,7 @@ module ina_ingress
 
   // Beat tracking
   assign rx_header      = ina_header_t'(s_axis_tdata);
-  assign rx_handshake   = s_axis_tvalid && s_axis_tready_q;
+  assign rx_handshake   = s_axis_tvalid && s_axis_tready;
   assign rx_idle        = (rx_beat_q == '0);
   assign rx_header_beat = rx_handshake && rx_idle;
   assign rx_end         = rx_handshake && s_axis_tlast;
@@ -213,7 +213,7 @@ module ina_ingress
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       entry_state_d[entry] = entry_state_q[entry];
-      unique case (entry_state_q[entry])
+      case (entry_state_q[entry])
         ENTRY_FREE: begin
           if (rx_header_beat && !s_axis_tlast && (alloc_entry == ENTRY_W'(entry))) begin
             entry_state_d[entry] = ENTRY_FILL;
@@ -407,14 +407,17 @@ module ina_ingress
 
   assign rx_active_d = rx_handshake ? (rx_beat_d != '0) : !rx_idle;
 
+  // The flop resets high because every entry is free after reset, and the
+  // synchronized reset gates it so that the lane is ready in the first cycle
+  // out of reset and never in reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axis_tready_q <= 1'b0;
+      s_axis_tready_q <= 1'b1;
     end else begin
       s_axis_tready_q <= rx_active_d || any_free_d;
     end
   end
 
-  assign s_axis_tready = s_axis_tready_q;
+  assign s_axis_tready = s_axis_tready_q && rst_n;
 
 endmodule
