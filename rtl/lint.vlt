@@ -1,0 +1,4 @@
+`verilator_config
+// The package holds constants and types for every unit and for the
+// testbench, so some of them are unused in any one build.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/ina_pkg.sv"
