@@ -32,7 +32,7 @@ changed in the design, and the test that covers it. A test named here is in
      - serious
      - The invalid flag is valid with ``tlast``, and the result memory keeps it
        with the result so a re-send repeats it.
-     - ``numeric``
+     - ``corner``
    * - Back-to-back merged passes on one slot touch a (slot, phase) pair eight
        cycles apart. A compensation write in the eighth cycle meets the next
        read in a 1R1W macro.
@@ -53,14 +53,14 @@ changed in the design, and the test that covers it. A test named here is in
      - The egress takes only a queue head that can start. A re-send reads a
        stored result only when its flow and sequence match, and waits without
        blocking the result queue.
-     - not yet written
+     - ``loss_collide``
    * - Flow 3 (W = 2) completes seq 40, rank 1 loses it, rank 0 starts seq 42
        in the same slot, rank 1's retransmit queues a re-send of 40, and a
        teardown then writes the aborted sum of 42 over the stored result.
      - serious
      - Abort passes are held like completing passes, and a torn-down range is
        freed only when no queued or streaming send of the flow remains.
-     - not yet written
+     - ``teardown_resend``
    * - The saturated latency budget left out the wait in the result queue.
      - serious
      - The budget includes it and names the traffic it was computed for.
@@ -70,7 +70,7 @@ changed in the design, and the test that covers it. A test named here is in
      - minor
      - A retransmit that finds the re-send queue full is dropped and counted.
        The commit path never stalls.
-     - not yet written
+     - ``loss_storm``, ``storm``
    * - Two-worker groups at full egress load with a four-entry result queue
        hold ``tready`` low for over a thousand cycles.
      - minor
@@ -90,7 +90,7 @@ changed in the design, and the test that covers it. A test named here is in
      - Teardown frees the range only when no contribution of the flow waits in
        either lane or for its verdict, every abort pass has issued, and no send
        of the flow is queued or streaming.
-     - not yet written
+     - ``teardown_stalled``
    * - A late packet of a torn-down job arrives after the flow is set up again
        with the same start sequence. It is taken as new, and the worker's real
        packet is dropped as a duplicate.
@@ -98,7 +98,7 @@ changed in the design, and the test that covers it. A test named here is in
      - The specification requires a reused flow's start sequence to lie beyond
        every sequence of the previous job, so such packets are stale. The block
        cannot detect a violation.
-     - not yet written
+     - ``stale_job``
    * - Software sets up a flow again while its teardown is still draining. The
        flow is not active, so the plan would accept it and lose the aborted
        result.
@@ -106,10 +106,10 @@ changed in the design, and the test that covers it. A test named here is in
      - Flows have a draining state that lasts until teardown-done. Setup is
        refused unless the flow is idle, and the slots of a draining flow stay
        owned.
-     - not yet written
+     - ``setup_draining``
    * - The instance is reset while a result packet is half sent, and a
        receiver that is not reset joins it to the next packet.
      - serious
      - ``tuser.first`` marks the first beat of every packet, and the receiver
        restarts there.
-     - not yet written
+     - ``reset_traffic``

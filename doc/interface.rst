@@ -252,9 +252,12 @@ whether the result memory still holds the previous generation's result. With
      - Too new, dropped
 
 A group of one worker completes its slot with every contribution. A
-retransmit that finds the re-send queue (eight entries) full is dropped and
-counted, because its worker will send it again. Every drop increments the
-counter of its reason.
+retransmit that finds the re-send queue full is dropped and counted, because
+its worker will send it again. The queue has eight entries. A re-send leaves
+it when the egress takes it as the next packet, which happens while the
+packet before it is still being sent. While a packet is held on a stalled
+port, nine re-sends can therefore wait and the tenth retransmit is dropped. Every
+drop increments the counter of its reason.
 
 Summation
 ---------
