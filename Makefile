@@ -1,0 +1,44 @@
+# Elgon-INA build and test targets
+include tools/tools.mk
+
+BUILD ?= build
+SIM_MODE ?= sim
+export SIM_CMD SIM_TOP SIM_SEED SIM_MODE
+
+RTL_F := rtl/ina.f
+SIM_F := rtl/ina_sim.f
+TOP := ina_top
+
+.PHONY: all lint test test-unit test-top elab model synth clean
+
+all: lint test elab
+
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(RTL_F) -f $(SIM_F)
+	slang --top $(TOP) -Wextra -f $(RTL_F) -f $(SIM_F)
+
+test: test-unit test-top
+
+test-unit:
+	mkdir -p $(BUILD)/unit
+	$(SIM_CMD) -f dv/unit/fp32/tb_fp32.f dv/model/ina_fp32_dpi.c $(SIM_TOP) tb_fp32 $(SIM_SEED) 1 +seed=1 \
+	  > $(BUILD)/unit/fp32.log 2>&1 || (tail -20 $(BUILD)/unit/fp32.log; exit 1)
+	tail -1 $(BUILD)/unit/fp32.log
+
+test-top:
+	dv/run_tests.sh dv/tests/top.list $(BUILD)/top
+	python3 dv/scripts/exact_check.py $(BUILD)/illcond.dump
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	cat $(BUILD)/elab/elab.log
+
+model:
+	formal/murphi/run_models.sh $(BUILD)/murphi
+
+synth:
+	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/ina_top.sdc $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
