@@ -90,7 +90,10 @@ module ina_classify
             commit_class = CLASS_TOO_NEW;
           end
         end
-        // Free, which an active flow never owns
+        // An active flow owns no free slot, so this only covers a broken table
+        SLOT_FREE: begin
+          commit_class = CLASS_INACTIVE;
+        end
         default: begin
           commit_class = CLASS_INACTIVE;
         end

@@ -121,6 +121,11 @@ module ina_teardown
   always_comb begin
     walk_state_d = walk_state_q;
     case (walk_state_q)
+      WALK_IDLE: begin
+        if (|flow_draining) begin
+          walk_state_d = WALK_LOAD;
+        end
+      end
       WALK_LOAD: begin
         walk_state_d = WALK_LANES;
       end
@@ -156,11 +161,8 @@ module ina_teardown
           walk_state_d = WALK_IDLE;
         end
       end
-      // Idle
       default: begin
-        if (|flow_draining) begin
-          walk_state_d = WALK_LOAD;
-        end
+        walk_state_d = WALK_IDLE;
       end
     endcase
   end
