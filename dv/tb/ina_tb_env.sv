@@ -14,6 +14,7 @@ class ina_env;
   ina_scoreboard scoreboard;
   ina_worker_generator generator;
   ina_registers registers;
+  ina_coverage coverage;
   int dump_file;
 
   function new(virtual ina_axis_in_if lane0, virtual ina_axis_in_if lane1,
@@ -39,6 +40,8 @@ class ina_env;
     lanes[0].source = generator;
     lanes[1].source = generator;
     registers = new(apb, model, monitor, scoreboard);
+    coverage = new(lane0, lane1, result_port, control_port, reset_port, model);
+    monitor.commit_listeners.push_back(coverage);
   endfunction
 
   function void open_dump(string path);
@@ -65,6 +68,7 @@ class ina_env;
       lanes[1].run();
       result_ready.run();
       monitor.run();
+      coverage.run();
     join_none
   endtask
 

@@ -22,6 +22,7 @@ package ina_tb_pkg;
   `include "ina_tb_monitor.sv"
   `include "ina_tb_workers.sv"
   `include "ina_tb_regs.sv"
+  `include "ina_tb_cover.sv"
   `include "ina_tb_env.sv"
   `include "ina_tb_ctrl_port.sv"
   `include "ina_tb_ctrl_logs.sv"

@@ -4,7 +4,8 @@
 class ina_illcond_values extends ina_value_policy;
   int unsigned lowest_exponent = 97;
   int unsigned binades = 60;
-  real max_condition = 1.0e3;
+  real min_log_condition = 0.0;
+  real max_log_condition = 3.0;
   fp32_t group_values[bit [31:0]][RANKS][ELEMENTS];
   int unsigned served[bit [31:0]];
 
@@ -21,7 +22,7 @@ class ina_illcond_values extends ina_value_policy;
     end
   endfunction
 
-  function void make_group(bit [31:0] key, ina_flow_config settings);
+  virtual function void make_group(bit [31:0] key, ina_flow_config settings);
     int unsigned group = $countones(settings.mask);
     for (int i = 0; i < int'(ELEMENTS); i++) begin
       real partial = 0.0;
@@ -40,12 +41,31 @@ class ina_illcond_values extends ina_value_policy;
       if (group == 1) continue;
 
       // The last value cancels most of the others, leaving sum = |values| / condition
-      condition = 10.0 ** (($urandom % 3001) / 1000.0);
-      if (condition > max_condition) condition = max_condition;
+      condition = 10.0 ** (min_log_condition +
+                           ($urandom % 1001) / 1000.0 * (max_log_condition - min_log_condition));
       target = (magnitude + (partial < 0.0 ? -partial : partial)) / condition;
       if ($urandom % 2 == 1) target = -target;
       group_values[key][closer][i] = real_to_fp32(target - partial);
     end
+  endfunction
+endclass
+
+// Sums whose rounded result depends on the summation order: condition
+// numbers near 1/eps, or magnitudes at which a phase can overflow
+class ina_order_values extends ina_illcond_values;
+  function new();
+    min_log_condition = 5.0;
+    max_log_condition = 9.0;
+  endfunction
+
+  virtual function void make_group(bit [31:0] key, ina_flow_config settings);
+    int unsigned group = $countones(settings.mask);
+    if ($urandom % 3 != 0) begin
+      super.make_group(key, settings);
+      return;
+    end
+    for (int r = 0; r < int'(group); r++)
+    for (int i = 0; i < int'(ELEMENTS); i++) group_values[key][r][i] = fp32_random(244, 254);
   endfunction
 endclass
 
@@ -107,6 +127,7 @@ class ina_tests;
       "burst": burst();
       "corner": corner();
       "illcond": illcond();
+      "order": order();
       "teardown_traffic", "teardown_resend", "teardown_stalled", "setup_draining", "stale_job", "regs",
           "reset_traffic": begin
         ina_ctrl_tests control = new(env);
@@ -469,12 +490,26 @@ class ina_tests;
       frame = make_frame(flow_one, one.start + seq_t'(k), 0);
       frame.fill_random(1, 254);
       if (k == 1) frame.values[9] = FP32_NEG_ZERO;
+      if (k == 2) frame.values[33] = 32'hFFC0_0001;
       send(frame);
       wait_results();
       foreach (frame.values[i])
-      expect_model(flow_one, one.start + seq_t'(k), i, frame.values[i],
-                   "one worker gives its contribution");
+      if (!fp32_is_nan(frame.values[i]))
+        expect_model(flow_one, one.start + seq_t'(k), i, frame.values[i],
+                     "one worker gives its contribution");
+      expect_model_invalid(flow_one, one.start + seq_t'(k), k == 2, "a NaN element sets invalid");
     end
+  endtask
+
+  // Results that tell the commit order, the phase rotation and the fold apart
+  task order();
+    ina_order_values values = new();
+    int unsigned groups[6] = '{5, 6, 9, 13, 24, 64};
+    int unsigned budget;
+    if (!$value$plusargs("contributions=%d", budget)) budget = 3000;
+    env.generator.values = values;
+    foreach (groups[i]) add_flow(new_flow_number(), make_config(1 + $urandom % 2, groups[i]));
+    run_generator(budget, "order", 128, 0, 0);
   endtask
 
   task illcond();
