@@ -379,9 +379,10 @@ whose ``bitmap`` gives the ranks that contributed. The flow becomes idle, its
 slots free and the teardown-done interrupt is raised only when none of its
 contributions waits in the block and no result, aborted result or re-send of
 it is queued or being sent. Other flows run on throughout. When several
-flows are draining, they are finished one at a time, lowest flow number first,
-so a flow with nothing left to send can wait for another flow's aborted
-results to leave. Teardown of a flow
+flows are draining, they are finished one at a time. The flow being finished
+is completed first, then the lowest-numbered of the others is taken, so a flow
+with nothing left to send can wait for another flow's aborted results to
+leave. Teardown of a flow
 that is not active is refused with the state error. The configuration of a
 flow that is not idle cannot be changed, because setup refuses it.
 
