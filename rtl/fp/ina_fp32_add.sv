@@ -1,7 +1,7 @@
 // Three-stage binary32 adder with round to nearest even and subnormals kept.
 // Stage 1 orders the operands by magnitude and aligns the smaller one with guard,
-// round and sticky bits, stage 2 adds and counts leading zeros, and stage 3
-// normalizes, rounds and packs. Every NaN result leaves as the canonical quiet NaN.
+// round and sticky bits, stage 2 adds, and stage 3 normalizes, rounds and packs.
+// Every NaN result leaves as the canonical quiet NaN.
 module ina_fp32_add
   import ina_pkg::FP_W;
   import ina_pkg::FP32_QNAN;
@@ -20,10 +20,21 @@ module ina_fp32_add
   localparam int unsigned SIG_W = FRAC_W + 1;
   localparam int unsigned MAG_W = EXP_W + FRAC_W;
   localparam int unsigned ALIGN_W = SIG_W + 4;
-  localparam int unsigned SHIFT_W = $clog2(ALIGN_W + 1);
   localparam int unsigned GRS_W = 3;
+  localparam int unsigned ROUND_SHIFT_MAX = 2;
+  localparam int unsigned CANCEL_LOW = GRS_W - 1;
+  localparam int unsigned CANCEL_TOP = ALIGN_W - 2 - ROUND_SHIFT_MAX;
+  localparam int unsigned CANCEL_W = CANCEL_TOP - CANCEL_LOW + 1;
+  localparam int unsigned CANCEL_SHIFT_W = $clog2(CANCEL_W + 1);
+  localparam int unsigned COUNT_W = $clog2(CANCEL_W);
+  localparam int unsigned COUNT_SPAN = 1 << COUNT_W;
+  localparam int unsigned ORDER_W = $clog2(MAG_W);
+  localparam int unsigned ORDER_SPAN = 1 << ORDER_W;
+  localparam int unsigned ALIGN_LEVELS = $clog2(ALIGN_W);
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic [ALIGN_W-1:0] ALIGN_TOP = {1'b1, {(ALIGN_W - 1) {1'b0}}};
+  localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
+    1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
+  };
 
   typedef struct packed {
     logic              sign;
@@ -31,7 +42,8 @@ module ina_fp32_add
     logic [FRAC_W-1:0] fraction;
   } fp32_t;
 
-  // The aligned fields are carry, significand, guard, round and sticky
+  // The aligned fields are carry, significand, guard, round and sticky. The
+  // smaller operand is already inverted for a subtraction.
   typedef struct packed {
     logic               nan;
     logic               infinity;
@@ -43,13 +55,13 @@ module ina_fp32_add
   } align_t;
 
   typedef struct packed {
-    logic               nan;
-    logic               infinity;
-    logic               sign;
-    logic               subtract;
-    logic [EXP_W-1:0]   exponent;
-    logic [ALIGN_W-1:0] sum;
-    logic [SHIFT_W-1:0] shift;
+    logic                     nan;
+    logic                     infinity;
+    logic                     sign;
+    logic                     subtract;
+    logic [EXP_W-1:0]         exponent;
+    logic [ALIGN_W-1:0]       total;
+    logic [ROUND_SHIFT_MAX:0] window_select;
   } sum_t;
 
   function automatic logic [EXP_W-1:0] effective_exponent(input logic [EXP_W-1:0] exponent);
@@ -60,13 +72,63 @@ module ina_fp32_add
     return {1'b0, magnitude[MAG_W-1:FRAC_W] != '0, magnitude[FRAC_W-1:0], GRS_W'(0)};
   endfunction
 
-  function automatic logic [SHIFT_W-1:0] leading_zeros(input logic [ALIGN_W-1:0] value);
-    logic [SHIFT_W-1:0] count;
-    count = SHIFT_W'(ALIGN_W);
-    for (int unsigned i = 0; i < ALIGN_W; i++) begin
-      if (value[i]) count = SHIFT_W'(ALIGN_W - 1 - i);
+  // The order, the exponent difference and the counts are written out as trees
+  // because synthesis builds its own operators as ripple chains wherever its
+  // layout estimate allows, and such chains miss the clock in the unbuffered
+  // netlist of the full block.
+
+  // Exponent difference through a prefix tree. The carry in is one for a plain
+  // difference and zero to take one more off, and the top bit is the carry out.
+  function automatic logic [EXP_W:0] exponent_difference(
+      input logic [EXP_W-1:0] minuend, input logic [EXP_W-1:0] subtrahend, input logic carry);
+    logic [  EXP_W:0] generate_bits;
+    logic [  EXP_W:0] propagate_bits;
+    logic [EXP_W-1:0] half_sum;
+    half_sum = minuend ^ ~subtrahend;
+    generate_bits = {minuend & ~subtrahend, carry};
+    propagate_bits = {half_sum, 1'b0};
+    for (int unsigned span = 1; span <= EXP_W; span = span * 2) begin
+      for (int unsigned i = EXP_W; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-span];
+      end
     end
-    return count;
+    return {generate_bits[EXP_W], half_sum ^ generate_bits[EXP_W-1:0]};
+  endfunction
+
+  // Magnitude order through a tree of halves
+  function automatic logic at_least(input logic [MAG_W-1:0] left, input logic [MAG_W-1:0] right);
+    logic [ORDER_SPAN-1:0] greater;
+    logic [ORDER_SPAN-1:0] equal;
+    greater = {1'b0, left & ~right};
+    equal   = {1'b1, ~(left ^ right)};
+    for (int unsigned level = 0; level < ORDER_W; level++) begin
+      for (int unsigned node = 0; node < (ORDER_SPAN >> (level + 1)); node++) begin
+        greater[node] = greater[2*node+1] || (equal[2*node+1] && greater[2*node]);
+        equal[node]   = equal[2*node+1] && equal[2*node];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
+  // Leading zeros by a tree of halves, with the value padded with ones below
+  function automatic logic [CANCEL_SHIFT_W-1:0] cancel_leading_zeros(
+      input logic [CANCEL_W-1:0] value);
+    logic [COUNT_SPAN-1:0] found;
+    logic [CANCEL_SHIFT_W-1:0] count[COUNT_SPAN];
+    found = {value, {(COUNT_SPAN - CANCEL_W) {1'b1}}};
+    for (int unsigned node = 0; node < COUNT_SPAN; node++) count[node] = '0;
+    for (int unsigned level = 0; level < COUNT_W; level++) begin
+      for (int unsigned node = 0; node < (COUNT_SPAN >> (level + 1)); node++) begin
+        if (found[2*node+1]) begin
+          count[node] = count[2*node+1];
+        end else begin
+          count[node] = count[2*node] | CANCEL_SHIFT_W'(1 << level);
+        end
+        found[node] = found[2*node+1] || found[2*node];
+      end
+    end
+    return count[0];
   endfunction
 
   logic                 valid_s1;
@@ -82,18 +144,22 @@ module ina_fp32_add
   fp32_t                larger_s0;
   logic                 a_larger_s0;
   logic                 a_exponent_larger_s0;
+  logic                 b_exponent_larger_s0;
   logic                 exponent_equal_s0;
   logic                 a_nan_s0;
   logic                 b_nan_s0;
   logic                 a_inf_s0;
   logic                 b_inf_s0;
-  logic   [  EXP_W-1:0] a_exponent_s0;
-  logic   [  EXP_W-1:0] b_exponent_s0;
+  logic                 a_subnormal_s0;
+  logic                 b_subnormal_s0;
+  logic   [    EXP_W:0] a_minus_b_s0;
+  logic   [    EXP_W:0] b_minus_a_s0;
   logic   [  EXP_W-1:0] distance_s0;
-  logic   [SHIFT_W-1:0] align_shift_s0;
+  logic                 distance_far_s0;
   logic   [ALIGN_W-1:0] smaller_sig_s0;
+  logic                 smaller_nonzero_s0;
   logic   [ALIGN_W-1:0] smaller_aligned_s0;
-  logic   [ALIGN_W-1:0] smaller_dropped_s0;
+  logic                 sticky_s0;
 
   always_comb begin
     op_a_fields_s0 = op_a_s0;
@@ -104,25 +170,56 @@ module ina_fp32_add
     b_nan_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction != '0);
     a_inf_s0 = (op_a_fields_s0.exponent == EXP_MAX) && (op_a_fields_s0.fraction == '0);
     b_inf_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction == '0);
+    a_subnormal_s0 = op_a_fields_s0.exponent == '0;
+    b_subnormal_s0 = op_b_fields_s0.exponent == '0;
 
     // Magnitude order
-    a_larger_s0 = op_a_s0[MAG_W-1:0] >= op_b_s0[MAG_W-1:0];
+    a_larger_s0 = at_least(op_a_s0[MAG_W-1:0], op_b_s0[MAG_W-1:0]);
     larger_s0 = a_larger_s0 ? op_a_fields_s0 : op_b_fields_s0;
+
+    // Exponent distance
+    // A subnormal operand counts with exponent one, so the difference drops one
+    // when only the subtrahend is subnormal. The other case only occurs when the
+    // order picks the other difference.
+    a_minus_b_s0 = exponent_difference(op_a_fields_s0.exponent, op_b_fields_s0.exponent,
+                                       !(b_subnormal_s0 && !a_subnormal_s0));
+    b_minus_a_s0 = exponent_difference(op_b_fields_s0.exponent, op_a_fields_s0.exponent,
+                                       !(a_subnormal_s0 && !b_subnormal_s0));
+    a_exponent_larger_s0 = a_minus_b_s0[EXP_W];
+    b_exponent_larger_s0 = b_minus_a_s0[EXP_W];
+    distance_s0 = a_exponent_larger_s0 ? a_minus_b_s0[EXP_W-1:0] : b_minus_a_s0[EXP_W-1:0];
+    exponent_equal_s0 = effective_exponent(op_a_fields_s0.exponent) ==
+        effective_exponent(op_b_fields_s0.exponent);
 
     // Alignment with sticky
     // The shifter input is picked by the exponents alone, so the full magnitude
     // compare runs beside the shifter. With equal exponents nothing shifts, and
-    // the compare only swaps the unshifted operands afterwards.
-    a_exponent_s0 = effective_exponent(op_a_fields_s0.exponent);
-    b_exponent_s0 = effective_exponent(op_b_fields_s0.exponent);
-    a_exponent_larger_s0 = a_exponent_s0 >= b_exponent_s0;
-    exponent_equal_s0 = a_exponent_s0 == b_exponent_s0;
-    distance_s0 = a_exponent_larger_s0 ? a_exponent_s0 - b_exponent_s0 : b_exponent_s0 - a_exponent_s0;
-    align_shift_s0 = (distance_s0 >= EXP_W'(ALIGN_W)) ? SHIFT_W'(ALIGN_W) : distance_s0[SHIFT_W-1:0];
-    smaller_sig_s0 = a_exponent_larger_s0 ? significand(op_b_s0[MAG_W-1:0]) :
-        significand(op_a_s0[MAG_W-1:0]);
-    {smaller_aligned_s0, smaller_dropped_s0} = {smaller_sig_s0, ALIGN_W'(0)} >> align_shift_s0;
-    if (exponent_equal_s0 && !a_larger_s0) smaller_aligned_s0 = significand(op_a_s0[MAG_W-1:0]);
+    // the compare only picks between the unshifted operands afterwards. The two
+    // exponent orders differ only for equal exponents, so each drives half of
+    // the selects. Each level of the shifter folds the bits that it drops into
+    // the sticky bit.
+    smaller_sig_s0 = b_exponent_larger_s0 ? significand(op_a_s0[MAG_W-1:0]) :
+        significand(op_b_s0[MAG_W-1:0]);
+    smaller_nonzero_s0 = b_exponent_larger_s0 ? (op_a_s0[MAG_W-1:0] != '0) :
+        (op_b_s0[MAG_W-1:0] != '0);
+    smaller_aligned_s0 = smaller_sig_s0;
+    sticky_s0 = 1'b0;
+    for (int unsigned level = 0; level < ALIGN_LEVELS; level++) begin
+      if (distance_s0[level]) begin
+        sticky_s0 = sticky_s0 ||
+            ((smaller_aligned_s0 & ((ALIGN_W'(1) << (1 << level)) - ALIGN_W'(1))) != '0);
+        smaller_aligned_s0 = smaller_aligned_s0 >> (1 << level);
+      end
+    end
+    distance_far_s0 = distance_s0[EXP_W-1:ALIGN_LEVELS] != '0;
+    if (distance_far_s0) begin
+      smaller_aligned_s0 = '0;
+      sticky_s0 = smaller_nonzero_s0;
+    end
+    if (exponent_equal_s0) begin
+      smaller_aligned_s0 = a_larger_s0 ? significand(op_b_s0[MAG_W-1:0]) :
+          significand(op_a_s0[MAG_W-1:0]);
+    end
 
     align_s0.nan = a_nan_s0 || b_nan_s0 || (a_inf_s0 && b_inf_s0 && (op_a_fields_s0.sign != op_b_fields_s0.sign));
     align_s0.infinity = a_inf_s0 || b_inf_s0;
@@ -130,66 +227,118 @@ module ina_fp32_add
     align_s0.subtract = op_a_fields_s0.sign != op_b_fields_s0.sign;
     align_s0.exponent = effective_exponent(larger_s0.exponent);
     align_s0.larger = {larger_s0.exponent != '0, larger_s0.fraction};
-    align_s0.smaller = {
-      smaller_aligned_s0[ALIGN_W-1:1], smaller_aligned_s0[0] || (smaller_dropped_s0 != '0)
-    };
+
+    // Inverting the smaller operand here keeps the subtract flag, which would
+    // otherwise fan out to every adder input, off the next stage.
+    align_s0.smaller = {smaller_aligned_s0[ALIGN_W-1:1], smaller_aligned_s0[0] || sticky_s0} ^
+        {ALIGN_W{align_s0.subtract}};
   end
 
-  // Stage 2: add and count leading zeros
-  // A marker bit at the position of the smallest exponent stops the count
-  // there, so a result that would fall below it stays subnormal.
-  logic [ALIGN_W-1:0] smaller_operand_s1;
-  logic [ALIGN_W-1:0] exponent_floor_s1;
+  // Stage 2: add
+  // The rounding window of the next stage is picked here, as a one-hot select
+  // per shift, because those selects drive every bit of the window. The marker
+  // reaches the window only at an exponent of one or two.
+  logic carry_s1;
+  logic second_s1;
+  logic third_s1;
 
   always_comb begin
-    smaller_operand_s1 = align_s1.smaller ^ {ALIGN_W{align_s1.subtract}};
-    exponent_floor_s1 = ALIGN_TOP >> align_s1.exponent;
-
     sum_s1.nan = align_s1.nan;
     sum_s1.infinity = align_s1.infinity;
     sum_s1.sign = align_s1.sign;
     sum_s1.subtract = align_s1.subtract;
     sum_s1.exponent = align_s1.exponent;
-    sum_s1.sum = {1'b0, align_s1.larger, GRS_W'(0)} + smaller_operand_s1 + ALIGN_W'(align_s1.subtract);
-    sum_s1.shift = leading_zeros(sum_s1.sum | exponent_floor_s1);
+    sum_s1.total = {1'b0, align_s1.larger, GRS_W'(0)} + align_s1.smaller + ALIGN_W'(align_s1.subtract);
+
+    carry_s1 = sum_s1.total[ALIGN_W-1];
+    second_s1 = sum_s1.total[ALIGN_W-2] || (align_s1.exponent == EXP_W'(1));
+    third_s1 = sum_s1.total[ALIGN_W-3] || (align_s1.exponent == EXP_W'(2));
+    sum_s1.window_select = {!carry_s1 && !second_s1 && third_s1, !carry_s1 && second_s1, carry_s1};
   end
 
   // Stage 3: normalize, round and pack
-  logic [ALIGN_W-1:0] normalized_s2;
-  logic [    EXP_W:0] exponent_top_s2;
-  logic [  EXP_W-1:0] exponent_field_s2;
-  logic               guard_s2;
-  logic               sticky_s2;
-  logic               round_up_s2;
-  logic [  MAG_W-1:0] magnitude_s2;
-  logic               overflow_s2;
-  logic               zero_s2;
-  logic [   FP_W-1:0] result_s2;
+  // A sum that needs rounding has its leading one in the top three positions,
+  // so the rounding path shifts by two at most. A deeper leading one comes from
+  // cancelling operands at most one position apart. That sum is exact and lies
+  // in the bits just below, where a narrow count and shift normalize it. A
+  // marker bit at the position of the smallest exponent stops both, so a
+  // result that would fall below it stays subnormal.
+  logic [      CANCEL_W-1:0] cancel_floor_s2;
+  logic [      CANCEL_W-1:0] cancel_bounded_s2;
+  logic                      round_path_s2;
+  logic [       ALIGN_W-1:0] window_s2;
+  logic [         EXP_W-1:0] window_exponent_s2;
+  logic [           EXP_W:0] exponent_top_s2;
+  logic                      overflow_s2;
+  logic                      guard_s2;
+  logic                      sticky_s2;
+  logic                      round_up_s2;
+  logic [         EXP_W-1:0] window_exponent_field_s2;
+  logic [         EXP_W-1:0] window_exponent_next_s2;
+  logic [          FRAC_W:0] rounded_fraction_s2;
+  logic [         MAG_W-1:0] rounded_magnitude_s2;
+  logic [CANCEL_SHIFT_W-1:0] cancel_shift_s2;
+  logic [      CANCEL_W-1:0] cancel_normalized_s2;
+  logic [         EXP_W-1:0] cancel_exponent_s2;
+  logic [         MAG_W-1:0] cancel_magnitude_s2;
+  logic                      zero_s2;
+  logic [          FP_W-1:0] result_s2;
 
   always_comb begin
-    normalized_s2 = sum_s2.sum << sum_s2.shift;
-    exponent_top_s2 = {1'b0, sum_s2.exponent} + (EXP_W + 1)'(1'b1) - (EXP_W + 1)'(sum_s2.shift);
-    exponent_field_s2 = normalized_s2[ALIGN_W-1] ? exponent_top_s2[EXP_W-1:0] : '0;
+    cancel_floor_s2 = CANCEL_W'(CANCEL_MARKER >> sum_s2.exponent);
+    cancel_bounded_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] | cancel_floor_s2;
+    zero_s2 = sum_s2.total == '0;
+
+    // Rounding window
+    round_path_s2 = sum_s2.window_select != '0;
+    window_s2 = '0;
+    window_exponent_s2 = '0;
+    for (int unsigned shift = 0; shift <= ROUND_SHIFT_MAX; shift++) begin
+      if (sum_s2.window_select[shift]) begin
+        window_s2 = sum_s2.total << shift;
+        window_exponent_s2 = sum_s2.exponent - EXP_W'(shift);
+      end
+    end
+    exponent_top_s2 = {1'b0, window_exponent_s2} + (EXP_W + 1)'(1'b1);
     overflow_s2 = exponent_top_s2 >= (EXP_W + 1)'(EXP_MAX);
-    zero_s2 = sum_s2.sum == '0;
+    window_exponent_field_s2 = window_s2[ALIGN_W-1] ? exponent_top_s2[EXP_W-1:0] : EXP_W'(0);
+    window_exponent_next_s2 = window_exponent_field_s2 + EXP_W'(1);
 
     // Round to nearest even
-    // The increment runs over exponent and fraction together, so a carry out of
-    // the fraction moves a subnormal to normal or the largest finite to infinity.
-    guard_s2 = normalized_s2[GRS_W];
-    sticky_s2 = normalized_s2[GRS_W-1:0] != '0;
-    round_up_s2 = guard_s2 && (sticky_s2 || normalized_s2[GRS_W+1]);
-    magnitude_s2 = {exponent_field_s2, normalized_s2[ALIGN_W-2:GRS_W+1]} + MAG_W'(round_up_s2);
+    // A carry out of the fraction steps the exponent field, which moves a
+    // subnormal to normal or the largest finite to infinity. The stepped
+    // exponent is ready beside the fraction increment, which keeps the exponent
+    // bits off the end of its carry chain.
+    guard_s2 = window_s2[GRS_W];
+    sticky_s2 = window_s2[GRS_W-1:0] != '0;
+    round_up_s2 = guard_s2 && (sticky_s2 || window_s2[GRS_W+1]);
+    rounded_fraction_s2 = {1'b0, window_s2[ALIGN_W-2:GRS_W+1]} + (FRAC_W + 1)'(round_up_s2);
+    rounded_magnitude_s2 = {
+      rounded_fraction_s2[FRAC_W] ? window_exponent_next_s2 : window_exponent_field_s2,
+      rounded_fraction_s2[FRAC_W-1:0]
+    };
+
+    // Cancellation
+    cancel_shift_s2 = cancel_leading_zeros(cancel_bounded_s2);
+    cancel_normalized_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] << cancel_shift_s2;
+    cancel_exponent_s2 = sum_s2.exponent - EXP_W'(ROUND_SHIFT_MAX) - EXP_W'(cancel_shift_s2);
+    cancel_magnitude_s2 = {
+      cancel_normalized_s2[CANCEL_W-1] ? cancel_exponent_s2 : EXP_W'(0),
+      cancel_normalized_s2[CANCEL_W-2:0],
+      (FRAC_W - CANCEL_W + 1)'(0)
+    };
 
     // Specials
     if (sum_s2.nan) begin
       result_s2 = FP32_QNAN;
-    end else if (sum_s2.infinity || overflow_s2) begin
+    end else if (sum_s2.infinity || (round_path_s2 && overflow_s2)) begin
       result_s2 = {sum_s2.sign, EXP_MAX, FRAC_W'(0)};
     end else if (zero_s2) begin
       result_s2 = {sum_s2.sign && !sum_s2.subtract, MAG_W'(0)};
+    end else if (round_path_s2) begin
+      result_s2 = {sum_s2.sign, rounded_magnitude_s2};
     end else begin
-      result_s2 = {sum_s2.sign, magnitude_s2};
+      result_s2 = {sum_s2.sign, cancel_magnitude_s2};
     end
   end
 

@@ -27,8 +27,19 @@ module ina_fp32_twosum
   localparam int unsigned EXACT_W = 1 + SIG_W + BELOW_W;
   localparam int unsigned TAIL_W = EXACT_W - SIG_W;
   localparam int unsigned SHIFT_W = $clog2(EXACT_W + 1);
+  localparam int unsigned ROUND_SHIFT_MAX = 2;
+  localparam int unsigned CANCEL_LOW = BELOW_W - 1;
+  localparam int unsigned CANCEL_TOP = EXACT_W - 2 - ROUND_SHIFT_MAX;
+  localparam int unsigned CANCEL_W = CANCEL_TOP - CANCEL_LOW + 1;
+  localparam int unsigned COUNT_W = $clog2(TAIL_W + 1);
+  localparam int unsigned COUNT_SPAN = 1 << COUNT_W;
+  localparam int unsigned ORDER_W = $clog2(MAG_W);
+  localparam int unsigned ORDER_SPAN = 1 << ORDER_W;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic [EXACT_W-1:0] EXACT_TOP = {1'b1, {(EXACT_W - 1) {1'b0}}};
+  localparam logic [MAG_W-1:0] MAG_MAX_FINITE = {EXP_MAX - EXP_W'(1), {FRAC_W{1'b1}}};
+  localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
+    1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
+  };
 
   typedef struct packed {
     logic              sign;
@@ -36,7 +47,8 @@ module ina_fp32_twosum
     logic [FRAC_W-1:0] fraction;
   } fp32_t;
 
-  // The exact fields are carry, significand and the bits below it
+  // The exact fields are carry, significand and the bits below it. The smaller
+  // operand is already inverted for a subtraction.
   typedef struct packed {
     logic               nan;
     logic               infinity;
@@ -57,8 +69,7 @@ module ina_fp32_twosum
     logic               distant;
     logic [FP_W-1:0]    distant_err;
     logic [EXP_W-1:0]   exponent;
-    logic [EXACT_W-1:0] sum;
-    logic [SHIFT_W-1:0] shift;
+    logic [EXACT_W-1:0] total;
   } sum_t;
 
   typedef struct packed {
@@ -83,13 +94,71 @@ module ina_fp32_twosum
     return {1'b0, magnitude[MAG_W-1:FRAC_W] != '0, magnitude[FRAC_W-1:0], BELOW_W'(0)};
   endfunction
 
-  function automatic logic [SHIFT_W-1:0] leading_zeros(input logic [EXACT_W-1:0] value);
-    logic [SHIFT_W-1:0] count;
-    count = SHIFT_W'(EXACT_W);
-    for (int unsigned i = 0; i < EXACT_W; i++) begin
-      if (value[i]) count = SHIFT_W'(EXACT_W - 1 - i);
+  // The order, the exponent difference and the counts are written out as trees
+  // because synthesis builds its own operators as ripple chains wherever its
+  // layout estimate allows, and such chains miss the clock in the unbuffered
+  // netlist of the full block.
+
+  // Exponent difference through a prefix tree. The carry in is one for a plain
+  // difference and zero to take one more off, and the top bit is the carry out.
+  function automatic logic [EXP_W:0] exponent_difference(
+      input logic [EXP_W-1:0] minuend, input logic [EXP_W-1:0] subtrahend, input logic carry);
+    logic [  EXP_W:0] generate_bits;
+    logic [  EXP_W:0] propagate_bits;
+    logic [EXP_W-1:0] half_sum;
+    half_sum = minuend ^ ~subtrahend;
+    generate_bits = {minuend & ~subtrahend, carry};
+    propagate_bits = {half_sum, 1'b0};
+    for (int unsigned span = 1; span <= EXP_W; span = span * 2) begin
+      for (int unsigned i = EXP_W; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-span];
+      end
     end
-    return count;
+    return {generate_bits[EXP_W], half_sum ^ generate_bits[EXP_W-1:0]};
+  endfunction
+
+  // Magnitude order through a tree of halves
+  function automatic logic at_least(input logic [MAG_W-1:0] left, input logic [MAG_W-1:0] right);
+    logic [ORDER_SPAN-1:0] greater;
+    logic [ORDER_SPAN-1:0] equal;
+    greater = {1'b0, left & ~right};
+    equal   = {1'b1, ~(left ^ right)};
+    for (int unsigned level = 0; level < ORDER_W; level++) begin
+      for (int unsigned node = 0; node < (ORDER_SPAN >> (level + 1)); node++) begin
+        greater[node] = greater[2*node+1] || (equal[2*node+1] && greater[2*node]);
+        equal[node]   = equal[2*node+1] && equal[2*node];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
+  // Leading zeros by a tree of halves. Callers pad the value with ones below,
+  // so some bit is always set.
+  function automatic logic [COUNT_W-1:0] tree_leading_zeros(input logic [COUNT_SPAN-1:0] value);
+    logic [COUNT_SPAN-1:0] found;
+    logic [COUNT_W-1:0] count[COUNT_SPAN];
+    found = value;
+    for (int unsigned node = 0; node < COUNT_SPAN; node++) count[node] = '0;
+    for (int unsigned level = 0; level < COUNT_W; level++) begin
+      for (int unsigned node = 0; node < (COUNT_SPAN >> (level + 1)); node++) begin
+        if (found[2*node+1]) begin
+          count[node] = count[2*node+1];
+        end else begin
+          count[node] = count[2*node] | COUNT_W'(1 << level);
+        end
+        found[node] = found[2*node+1] || found[2*node];
+      end
+    end
+    return count[0];
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] cancel_leading_zeros(input logic [CANCEL_W-1:0] value);
+    return tree_leading_zeros({value, {(COUNT_SPAN - CANCEL_W) {1'b1}}});
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] tail_leading_zeros(input logic [TAIL_W-1:0] value);
+    return tree_leading_zeros({value, {(COUNT_SPAN - TAIL_W) {1'b1}}});
   endfunction
 
   logic                 valid_s1;
@@ -109,15 +178,19 @@ module ina_fp32_twosum
   fp32_t                smaller_s0;
   logic                 a_larger_s0;
   logic                 a_exponent_larger_s0;
+  logic                 b_exponent_larger_s0;
   logic                 exponent_equal_s0;
   logic                 a_nan_s0;
   logic                 b_nan_s0;
   logic                 a_inf_s0;
   logic                 b_inf_s0;
-  logic   [  EXP_W-1:0] a_exponent_s0;
-  logic   [  EXP_W-1:0] b_exponent_s0;
+  logic                 a_subnormal_s0;
+  logic                 b_subnormal_s0;
+  logic   [    EXP_W:0] a_minus_b_s0;
+  logic   [    EXP_W:0] b_minus_a_s0;
   logic   [  EXP_W-1:0] distance_s0;
   logic   [EXACT_W-1:0] smaller_sig_s0;
+  logic   [EXACT_W-1:0] smaller_aligned_s0;
 
   always_comb begin
     op_a_fields_s0 = op_a_s0;
@@ -128,22 +201,27 @@ module ina_fp32_twosum
     b_nan_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction != '0);
     a_inf_s0 = (op_a_fields_s0.exponent == EXP_MAX) && (op_a_fields_s0.fraction == '0);
     b_inf_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction == '0);
+    a_subnormal_s0 = op_a_fields_s0.exponent == '0;
+    b_subnormal_s0 = op_b_fields_s0.exponent == '0;
 
     // Magnitude order
-    a_larger_s0 = op_a_s0[MAG_W-1:0] >= op_b_s0[MAG_W-1:0];
+    a_larger_s0 = at_least(op_a_s0[MAG_W-1:0], op_b_s0[MAG_W-1:0]);
     larger_s0 = a_larger_s0 ? op_a_fields_s0 : op_b_fields_s0;
     smaller_s0 = a_larger_s0 ? op_b_fields_s0 : op_a_fields_s0;
 
-    // Exact alignment
-    // The shifter input is picked by the exponents alone, as in the adder, and
-    // the magnitude compare only swaps the unshifted operands of equal exponent.
-    a_exponent_s0 = effective_exponent(op_a_fields_s0.exponent);
-    b_exponent_s0 = effective_exponent(op_b_fields_s0.exponent);
-    a_exponent_larger_s0 = a_exponent_s0 >= b_exponent_s0;
-    exponent_equal_s0 = a_exponent_s0 == b_exponent_s0;
-    distance_s0 = a_exponent_larger_s0 ? a_exponent_s0 - b_exponent_s0 : b_exponent_s0 - a_exponent_s0;
-    smaller_sig_s0 = a_exponent_larger_s0 ? significand(op_b_s0[MAG_W-1:0]) :
-        significand(op_a_s0[MAG_W-1:0]);
+    // Exponent distance
+    // A subnormal operand counts with exponent one, so the difference drops one
+    // when only the subtrahend is subnormal. The other case only occurs when the
+    // order picks the other difference.
+    a_minus_b_s0 = exponent_difference(op_a_fields_s0.exponent, op_b_fields_s0.exponent,
+                                       !(b_subnormal_s0 && !a_subnormal_s0));
+    b_minus_a_s0 = exponent_difference(op_b_fields_s0.exponent, op_a_fields_s0.exponent,
+                                       !(a_subnormal_s0 && !b_subnormal_s0));
+    a_exponent_larger_s0 = a_minus_b_s0[EXP_W];
+    b_exponent_larger_s0 = b_minus_a_s0[EXP_W];
+    distance_s0 = a_exponent_larger_s0 ? a_minus_b_s0[EXP_W-1:0] : b_minus_a_s0[EXP_W-1:0];
+    exponent_equal_s0 = effective_exponent(op_a_fields_s0.exponent) ==
+        effective_exponent(op_b_fields_s0.exponent);
 
     align_s0.nan = a_nan_s0 || b_nan_s0 || (a_inf_s0 && b_inf_s0 && (op_a_fields_s0.sign != op_b_fields_s0.sign));
     align_s0.infinity = a_inf_s0 || b_inf_s0;
@@ -152,28 +230,45 @@ module ina_fp32_twosum
     align_s0.exponent = effective_exponent(larger_s0.exponent);
     align_s0.larger = {larger_s0.exponent != '0, larger_s0.fraction};
 
+    // Exact alignment
+    // The shifter input is picked by the exponents alone, as in the adder, and
+    // the magnitude compare only picks between the unshifted operands of equal
+    // exponent. The two exponent orders differ only there, so each drives half
+    // of the selects.
+    smaller_sig_s0 = b_exponent_larger_s0 ? significand(op_a_s0[MAG_W-1:0]) :
+        significand(op_b_s0[MAG_W-1:0]);
+    smaller_aligned_s0 = smaller_sig_s0 >> distance_s0;
+    if (exponent_equal_s0) begin
+      smaller_aligned_s0 = a_larger_s0 ? significand(op_b_s0[MAG_W-1:0]) :
+          significand(op_a_s0[MAG_W-1:0]);
+    end
+
     // Distant operand
     // At this distance the smaller operand is below a quarter ulp of the larger
-    // one, so s is the larger operand and e is the smaller one unchanged.
+    // one, so s is the larger operand and e is the smaller one unchanged. The
+    // shifter may leave part of the smaller operand in the low bits, which
+    // changes no rounded sum, and the error is replaced.
     align_s0.distant = distance_s0 >= EXP_W'(DISTANT_MIN);
     align_s0.distant_err = (smaller_s0[MAG_W-1:0] == '0) ? FP32_NEG_ZERO : smaller_s0;
-    if (align_s0.distant) begin
-      align_s0.smaller = '0;
-    end else if (exponent_equal_s0 && !a_larger_s0) begin
-      align_s0.smaller = significand(op_a_s0[MAG_W-1:0]);
-    end else begin
-      align_s0.smaller = smaller_sig_s0 >> distance_s0;
-    end
+
+    // Inverting the smaller operand here keeps the subtract flag, which would
+    // otherwise fan out to every adder input, off the next stage.
+    align_s0.smaller = smaller_aligned_s0 ^ {EXACT_W{align_s0.subtract}};
   end
 
-  // Stage 2: add and count leading zeros
-  // The marker bit stops the count at the smallest exponent, as in the adder.
-  logic [EXACT_W-1:0] smaller_operand_s1;
-  logic [EXACT_W-1:0] exponent_floor_s1;
+  // Stage 2: exact add
+  // Below the larger significand only the smaller operand has bits, so the low
+  // part is an increment and its carry a plain reduction. We add the two parts
+  // apart because synthesis otherwise builds one 50-bit ripple chain.
+  logic [BELOW_W-1:0] below_sum_s1;
+  logic               below_carry_s1;
+  logic [    SIG_W:0] upper_sum_s1;
 
   always_comb begin
-    smaller_operand_s1 = align_s1.smaller ^ {EXACT_W{align_s1.subtract}};
-    exponent_floor_s1 = EXACT_TOP >> align_s1.exponent;
+    below_sum_s1 = align_s1.smaller[BELOW_W-1:0] + BELOW_W'(align_s1.subtract);
+    below_carry_s1 = align_s1.subtract && (&align_s1.smaller[BELOW_W-1:0]);
+    upper_sum_s1 = {1'b0, align_s1.larger} + align_s1.smaller[EXACT_W-1:BELOW_W] +
+        (SIG_W + 1)'(below_carry_s1);
 
     sum_s1.nan = align_s1.nan;
     sum_s1.infinity = align_s1.infinity;
@@ -182,52 +277,114 @@ module ina_fp32_twosum
     sum_s1.distant = align_s1.distant;
     sum_s1.distant_err = align_s1.distant_err;
     sum_s1.exponent = align_s1.exponent;
-    sum_s1.sum = {1'b0, align_s1.larger, BELOW_W'(0)} + smaller_operand_s1 + EXACT_W'(align_s1.subtract);
-    sum_s1.shift = leading_zeros(sum_s1.sum | exponent_floor_s1);
+    sum_s1.total = {upper_sum_s1, below_sum_s1};
   end
 
   // Stage 3: normalize and round
-  logic [EXACT_W-1:0] normalized_s2;
-  logic [    EXP_W:0] exponent_top_s2;
-  logic [  EXP_W-1:0] exponent_field_s2;
-  logic [ TAIL_W-1:0] tail_s2;
-  logic               sticky_s2;
-  logic               overflow_s2;
-  logic               zero_s2;
+  // A sum that is not exact has its leading one in the top three positions, so
+  // rounding and the error need only a shift of up to two. A deeper leading one
+  // comes from cancelling operands at most one position apart. That sum is
+  // exact and lies in the bits just below, where a narrow count and shift
+  // normalize it. The marker bit stops both at the smallest exponent.
+  logic [CANCEL_W-1:0] cancel_floor_s2;
+  logic [CANCEL_W-1:0] cancel_bounded_s2;
+  logic                round_path_s2;
+  logic                carry_s2;
+  logic                second_s2;
+  logic                third_s2;
+  logic [ EXACT_W-1:0] shifted_s2;
+  logic [  TAIL_W-1:0] negated_sum_tail_s2;
+  logic [  TAIL_W-1:0] negated_shifted_tail_s2;
+  logic [   EXP_W-1:0] shifted_exponent_s2;
+  logic [ EXACT_W-1:0] window_s2;
+  logic [  TAIL_W-1:0] negated_tail_s2;
+  logic [   EXP_W-1:0] window_exponent_s2;
+  logic [     EXP_W:0] exponent_top_s2;
+  logic [  TAIL_W-1:0] tail_s2;
+  logic                sticky_s2;
+  logic                round_up_s2;
+  logic                overflow_s2;
+  logic [   MAG_W-1:0] window_magnitude_s2;
+  logic [ COUNT_W-1:0] cancel_shift_s2;
+  logic [CANCEL_W-1:0] cancel_normalized_s2;
+  logic [   EXP_W-1:0] cancel_exponent_s2;
+  logic [   MAG_W-1:0] cancel_magnitude_s2;
+  logic                zero_s2;
 
   always_comb begin
-    normalized_s2 = sum_s2.sum << sum_s2.shift;
-    exponent_top_s2 = {1'b0, sum_s2.exponent} + (EXP_W + 1)'(1'b1) - (EXP_W + 1)'(sum_s2.shift);
-    exponent_field_s2 = normalized_s2[EXACT_W-1] ? exponent_top_s2[EXP_W-1:0] : '0;
+    cancel_floor_s2 = CANCEL_W'(CANCEL_MARKER >> sum_s2.exponent);
+    cancel_bounded_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] | cancel_floor_s2;
+    zero_s2 = sum_s2.total == '0;
+
+    // Rounding window
+    // The marker reaches the window only at an exponent of one or two, so the
+    // window selects take two small decodes and the carry bit straight from
+    // its register. The two's complement of the shifted tail is the shifted
+    // tail of the negated sum, so it is formed beside the shift.
+    carry_s2 = sum_s2.total[EXACT_W-1];
+    second_s2 = sum_s2.total[EXACT_W-2] || (sum_s2.exponent == EXP_W'(1));
+    third_s2 = sum_s2.total[EXACT_W-3] || (sum_s2.exponent == EXP_W'(2));
+    round_path_s2 = carry_s2 || second_s2 || third_s2;
+    negated_sum_tail_s2 = TAIL_W'(1'b0) - sum_s2.total[TAIL_W-1:0];
+    if (second_s2) begin
+      shifted_s2 = sum_s2.total << 1;
+      negated_shifted_tail_s2 = negated_sum_tail_s2 << 1;
+      shifted_exponent_s2 = sum_s2.exponent - EXP_W'(1);
+    end else begin
+      shifted_s2 = sum_s2.total << 2;
+      negated_shifted_tail_s2 = negated_sum_tail_s2 << 2;
+      shifted_exponent_s2 = sum_s2.exponent - EXP_W'(2);
+    end
+    window_s2 = carry_s2 ? sum_s2.total : shifted_s2;
+    negated_tail_s2 = carry_s2 ? negated_sum_tail_s2 : negated_shifted_tail_s2;
+    window_exponent_s2 = carry_s2 ? sum_s2.exponent : shifted_exponent_s2;
+    exponent_top_s2 = {1'b0, window_exponent_s2} + (EXP_W + 1)'(1'b1);
     overflow_s2 = exponent_top_s2 >= (EXP_W + 1)'(EXP_MAX);
-    zero_s2 = sum_s2.sum == '0;
-    tail_s2 = normalized_s2[TAIL_W-1:0];
+    window_magnitude_s2 = {
+      window_s2[EXACT_W-1] ? exponent_top_s2[EXP_W-1:0] : EXP_W'(0), window_s2[EXACT_W-2:TAIL_W]
+    };
+
+    // Round to nearest even
+    tail_s2 = window_s2[TAIL_W-1:0];
     sticky_s2 = tail_s2[TAIL_W-2:0] != '0;
+    round_up_s2 = tail_s2[TAIL_W-1] && (sticky_s2 || window_s2[TAIL_W]);
+
+    // Cancellation
+    cancel_shift_s2 = cancel_leading_zeros(cancel_bounded_s2);
+    cancel_normalized_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] << cancel_shift_s2;
+    cancel_exponent_s2 = sum_s2.exponent - EXP_W'(ROUND_SHIFT_MAX) - EXP_W'(cancel_shift_s2);
+    cancel_magnitude_s2 = {
+      cancel_normalized_s2[CANCEL_W-1] ? cancel_exponent_s2 : EXP_W'(0),
+      cancel_normalized_s2[CANCEL_W-2:0],
+      (FRAC_W - CANCEL_W + 1)'(0)
+    };
 
     round_s2.nan = sum_s2.nan;
-    round_s2.infinity = sum_s2.infinity || overflow_s2;
+    round_s2.infinity = sum_s2.infinity || (round_path_s2 && overflow_s2);
     round_s2.sign = sum_s2.sign && !(zero_s2 && sum_s2.subtract);
     round_s2.distant = sum_s2.distant;
     round_s2.distant_err = sum_s2.distant_err;
-    round_s2.magnitude = {exponent_field_s2, normalized_s2[EXACT_W-2:TAIL_W]};
-
-    // Round to nearest even
-    round_s2.round_up = tail_s2[TAIL_W-1] && (sticky_s2 || normalized_s2[TAIL_W]);
-    round_s2.exact = tail_s2 == '0;
+    round_s2.magnitude = round_path_s2 ? window_magnitude_s2 : cancel_magnitude_s2;
+    round_s2.round_up = round_path_s2 && round_up_s2;
+    round_s2.exact = !round_path_s2 || (tail_s2 == '0);
 
     // Error magnitude
     // Rounding up leaves e = tail - ulp, so the magnitude is the two's
-    // complement of the tail. It never needs more than the tail width.
+    // complement of the tail. It never needs more than the tail width. The
+    // error exponent is that of the sum's top position less one, the same form
+    // as the sum's own exponent before normalizing.
     round_s2.err_sign = sum_s2.sign ^ round_s2.round_up;
-    round_s2.err_exponent = exponent_top_s2[EXP_W-1:0];
-    round_s2.err_magnitude = round_s2.round_up ? TAIL_W'(1'b0) - tail_s2 : tail_s2;
+    round_s2.err_exponent = window_exponent_s2;
+    round_s2.err_magnitude = round_s2.round_up ? negated_tail_s2 : tail_s2;
   end
 
   // Stage 4: pack sum and error
   logic [  MAG_W-1:0] magnitude_s3;
   logic               sum_finite_s3;
   logic [EXACT_W-1:0] err_field_s3;
-  logic [EXACT_W-1:0] err_floor_s3;
+  logic [COUNT_W-1:0] err_leading_zeros_s3;
+  logic [    EXP_W:0] tail_exponent_s3;
+  logic               err_floor_s3;
   logic [SHIFT_W-1:0] err_shift_s3;
   logic [EXACT_W-1:0] err_normalized_s3;
   logic [  EXP_W-1:0] err_exponent_s3;
@@ -237,8 +394,10 @@ module ina_fp32_twosum
 
   always_comb begin
     // Rounded sum
+    // Only the largest finite magnitude rounds up to infinity.
     magnitude_s3 = round_s3.magnitude + MAG_W'(round_s3.round_up);
-    sum_finite_s3 = !round_s3.nan && !round_s3.infinity && (magnitude_s3[MAG_W-1:FRAC_W] != EXP_MAX);
+    sum_finite_s3 = !round_s3.nan && !round_s3.infinity &&
+        !(round_s3.round_up && (round_s3.magnitude == MAG_MAX_FINITE));
     if (round_s3.nan) begin
       sum_result_s3 = FP32_QNAN;
     end else if (round_s3.infinity) begin
@@ -250,12 +409,18 @@ module ina_fp32_twosum
     // Error normalize
     // The tail sits below a 24-bit gap whose top carries the sum's exponent, so
     // the normalize shift is bounded by that exponent the same way as the sum
-    // and a subnormal e comes out without a right shift.
+    // and a subnormal e comes out without a right shift. The bound is applied
+    // to the count of the tail alone, which keeps the exponent decode off the
+    // count.
     err_field_s3 = {{SIG_W{1'b0}}, round_s3.err_magnitude};
-    err_floor_s3 = EXACT_TOP >> (round_s3.err_exponent - EXP_W'(1'b1));
-    err_shift_s3 = leading_zeros(err_field_s3 | err_floor_s3);
+    err_leading_zeros_s3 = tail_leading_zeros(round_s3.err_magnitude);
+    tail_exponent_s3 = {1'b0, round_s3.err_exponent} - (EXP_W + 1)'(SIG_W - 1);
+    err_floor_s3 = tail_exponent_s3[EXP_W] ||
+        ((EXP_W + 1)'(err_leading_zeros_s3) >= tail_exponent_s3);
+    err_shift_s3 = err_floor_s3 ? SHIFT_W'(round_s3.err_exponent) :
+        SHIFT_W'(SIG_W) + SHIFT_W'(err_leading_zeros_s3);
     err_normalized_s3 = err_field_s3 << err_shift_s3;
-    err_exponent_s3 = round_s3.err_exponent - EXP_W'(err_shift_s3);
+    err_exponent_s3 = tail_exponent_s3[EXP_W-1:0] - EXP_W'(err_leading_zeros_s3);
     err_exponent_field_s3 = err_normalized_s3[EXACT_W-1] ? err_exponent_s3 : '0;
 
     if (!sum_finite_s3) begin
