@@ -1,5 +1,4 @@
 rtl/macros/fakeregfile_128x64.sv
-rtl/common/ina_fifo_chk.sv
 rtl/fp/ina_fp32_add_chk.sv
 rtl/fp/ina_fp32_twosum_chk.sv
 rtl/ingress/ina_ingress_chk.sv
