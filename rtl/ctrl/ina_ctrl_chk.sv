@@ -114,8 +114,10 @@ module ina_ctrl_chk
   assert property (apb_open && pwrite |=> $stable(pwdata) && $stable(pstrb));
 
   // APB4 completer
+  // The sampled reset in the antecedent covers a setup phase in the last
+  // reset cycle, which the completer takes one cycle late by design.
   a_no_wait_state :
-  assert property (apb_setup |=> pready);
+  assert property (apb_setup && rst_n |=> pready);
 
   a_error_in_access :
   assert property (pslverr |-> apb_access && pready);
