@@ -315,6 +315,14 @@ module tb_fp32;
         drive_both_orders(specials[i], MAX_FINITE | SIGN_BIT);
       end
     end
+    // Sums where the TwoSum step s - a ties up to infinity
+    drive_both_orders(32'hFEB9_283B, MAX_FINITE);
+    drive_both_orders(32'h7E9C_34EB, MAX_FINITE | SIGN_BIT);
+    drive_both_orders(32'h7BA5_E7C0, MAX_FINITE | SIGN_BIT);
+    repeat (4000) begin
+      logic [FP_W-1:0] a = rand_fp_in(230, 254);
+      drive(a, MAX_FINITE | (~a & SIGN_BIT));
+    end
     repeat (2000) begin
       logic [FP_W-1:0] a = rand_fp_in(250, 254);
       drive(a, (rand_fp_in(200, 254) & ~SIGN_BIT) | (a & SIGN_BIT));
