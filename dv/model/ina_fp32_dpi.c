@@ -64,7 +64,6 @@ static void twosum_raw(float a, float b, float *s, float *e) {
   *e = err;
 }
 
-
 /* Known answers that break under flush-to-zero, denormals-are-zero,
    a directed rounding mode or a reassociated TwoSum */
 static void env_check(void) {
