@@ -1,28 +1,6 @@
 #!/usr/bin/env bash
-# Draws mutant lines from the RTL and appends them to the mutant table.
-#
+# Appends newly drawn one-line mutants to the mutant table
 # Usage: dv/mutants/draw.sh [-s SEED] [-n COUNT] [-t TABLE]
-#
-# Half of the rows come from control files and half from datapath files, and
-# each half is shared over the units in proportion to their candidate lines,
-# with at least one row for every unit. A candidate is a logic line of a unit
-# file that at least one operator below can change. Comments, declarations,
-# port lists, instance connections, loop headers, checkers, the package and
-# the macro model are never drawn. Lines already in the table are not drawn
-# again, and rows are only ever appended.
-#
-# Operators, each applied to the first place on the line where it fits:
-#   invert     if (c)       -> if (!(c))
-#   and_or     &&           -> ||
-#   or_and     ||           -> &&
-#   eq_ne      == or !=     -> != or ==
-#   relation   < > >=       -> <= >= >
-#   constant   a literal    -> the literal plus one (minus one at its top)
-#   bit_index  x[k]         -> x[k-1] (x[1] for k = 0)
-#   stuck      lhs = rhs;   -> lhs = '0; ('1 where rhs is already zero)
-#   or_drop    a | b, a || b -> a
-# One operator is drawn from those that fit a line, and stuck only where no
-# other fits, because nearly every line is an assignment.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -38,7 +16,8 @@ while getopts "s:n:t:" option; do
   esac
 done
 
-# Unit files, their class and the test expected to catch a fault there
+# Unit files, their class and a first guess at the test that kills a fault
+# there. Each row's test is set by hand before the table is committed.
 units="ingress commit sched datapath egress ctrl fp common"
 file_class() {
   case $1 in
@@ -71,8 +50,19 @@ stream() {
   echo "$work/random"
 }
 
-# Operators. "list" names the operators that change a line, "apply OP" prints
-# the line after that operator.
+# Operators, each applied where it first fits on the line:
+#   invert     if (c)         -> if (!(c))
+#   and_or     &&             -> ||
+#   or_and     ||             -> &&
+#   eq_ne      == or !=       -> != or ==
+#   relation   < > >=         -> <= >= >
+#   constant   a literal      -> the literal plus one (minus one at its top)
+#   bit_index  x[k]           -> x[k-1] (x[1] for k = 0)
+#   stuck      lhs = rhs;     -> lhs = '0; ('1 where rhs is already zero)
+#   or_drop    a | b, a || b  -> a
+# A line gets one operator, drawn from those that fit. Nearly every line is an
+# assignment, so stuck is taken only where nothing else fits.
+# "list" names the operators that change a line, "apply OP" prints the result.
 read -r -d '' operators <<'PERL' || true
 use strict;
 use warnings;
@@ -175,7 +165,10 @@ while (my $line = <STDIN>) {
 }
 PERL
 
-# Candidate lines of one file: "line<TAB>text" with the indentation removed
+# Candidate lines of one file, as "line<TAB>text" without the indentation.
+# Comments, declarations, port lists, instance connections, loop headers and
+# lines with a trailing comment are never drawn, nor are the checkers, the
+# package and the macro model, which unit_files leaves out.
 candidates() {
   awk '
     function strip(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
@@ -206,7 +199,7 @@ for unit in $units; do
   done
 done
 
-# Lines that the table already holds
+# Lines that the table already holds, by number or by text
 touch "$table"
 if [ ! -s "$table" ]; then
   {
@@ -217,17 +210,23 @@ if [ ! -s "$table" ]; then
     printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\tresult\n'
   } >"$table"
 fi
-awk -F'\t' '!/^#/ && $1 != "id" { print $4 "\t" $5 }' "$table" >"$work/taken"
-awk -F'\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next } !(($3 "\t" $4) in taken)' \
-  "$work/taken" "$work/pool" >"$work/free"
+awk -F'\t' '!/^#/ && $1 != "id" { print $4 "\t" $5; print $4 "\t" $6 }' "$table" >"$work/taken"
+awk -F'\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next }
+  !(($3 "\t" $4) in taken) && !(($3 "\t" $5) in taken)' "$work/taken" "$work/pool" >"$work/free"
 last_id=$(awk -F'\t' '!/^#/ && $1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 
-# Rows per unit and class: each class gets half, shared by candidate lines
+# Rows per unit and class. The table stays half control, each class shares its
+# new rows by candidate lines, and a unit without a row in the table takes one
+# from the largest share.
+awk -F'\t' '!/^#/ && $1 != "id" { print $2 "\t" $3 }' "$table" >"$work/held"
 awk -F'\t' -v count="$count" -v units="$units" '
+  FILENAME == ARGV[1] { held[$2]++; held_unit[$1]++; next }
   { lines[$1, $2]++; total[$2]++ }
   END {
     split(units, names, " ")
-    quota["control"] = int(count / 2)
+    quota["control"] = int((held["control"] + held["datapath"] + count) / 2) - held["control"]
+    if (quota["control"] < 0) quota["control"] = 0
+    if (quota["control"] > count) quota["control"] = count
     quota["datapath"] = count - quota["control"]
     for (c in quota) {
       given = 0
@@ -243,18 +242,24 @@ awk -F'\t' -v count="$count" -v units="$units" '
         rows[best, c]++; left[best, c] = -1; given++
       }
     }
-    # Every unit gets a row, taken from the largest share of its class
     for (i in names) {
       u = names[i]
-      if (rows[u, "control"] + rows[u, "datapath"] > 0) continue
-      c = lines[u, "control"] >= lines[u, "datapath"] ? "control" : "datapath"
-      if (!lines[u, c]) continue
-      donor = ""
-      for (j in names) if (donor == "" || rows[names[j], c] > rows[donor, c]) donor = names[j]
-      rows[donor, c]--; rows[u, c]++
+      if (held_unit[u] || rows[u, "control"] + rows[u, "datapath"] > 0) continue
+      first = lines[u, "control"] >= lines[u, "datapath"] ? "control" : "datapath"
+      second = first == "control" ? "datapath" : "control"
+      split(first " " second, order, " ")
+      for (k = 1; k <= 2; k++) {
+        c = order[k]
+        if (!lines[u, c]) continue
+        donor = ""
+        for (j in names) if (donor == "" || rows[names[j], c] > rows[donor, c]) donor = names[j]
+        if (rows[donor, c] == 0) continue
+        rows[donor, c]--; rows[u, c]++
+        break
+      }
     }
     for (i in names) for (c in quota) if (rows[names[i], c]) print names[i] "\t" c "\t" rows[names[i], c]
-  }' "$work/free" >"$work/quota"
+  }' "$work/held" "$work/free" >"$work/quota"
 
 # Draw the lines, then one operator for each
 step=0
@@ -268,7 +273,7 @@ while IFS=$'\t' read -r unit class rows; do
     operator=$(tr ' ' '\n' <<<"$fits" | shuf -n 1 --random-source="$(stream "$step")")
     new=$(perl -e "$operators" apply "$operator" <<<"$text")
     id=$((id + 1))
-    printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$id" "$unit" "$class" "$file" "$line" \
+    printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tnot run\n' "$id" "$unit" "$class" "$file" "$line" \
       "$text" "$new" "$(file_test "$file")" >>"$table"
   done <"$work/drawn"
 done <"$work/quota"
