@@ -1,0 +1,240 @@
+#!/usr/bin/env bash
+# Runs each mutant of the table against its test in a copy of rtl/ and dv/
+# Usage: dv/mutants/run.sh [-u] [-j JOBS] [-t SECONDS] [ID ...]
+# (-u writes the results into the table, -t limits one simulation)
+set -u
+self=$(realpath "$0")
+cd "$(dirname "$self")/../.."
+
+table=dv/mutants/mutants.tsv
+followup=dv/mutants/followup.tsv
+build=$(realpath -m "${BUILD:-build}/mutants")
+jobs=4
+limit=60
+update=0
+
+# Worker: one mutant or one baseline test
+if [ "${1:-}" = --one ]; then
+  kind=$2
+  name=$3
+  limit=$4
+  : "${SIM_CMD:?}" "${SIM_TOP:?}" "${SIM_SEED:?}"
+
+  # Copy of the design and testbench
+  fresh_copy() {
+    rm -rf "$1"
+    mkdir -p "$1"
+    cp -r rtl dv "$1/"
+  }
+
+  # Runs one test in a copy and prints pass, fail, time-out or no-summary.
+  # A non-zero exit or a failed summary line is a fail, which covers the
+  # testbench watchdog. A time-out kills nothing.
+  run_test() {
+    local dir=$1 test=$2 log=$3 args seed rc summary
+    if [ "$test" = fp32 ]; then
+      args="-f dv/unit/fp32/tb_fp32.f dv/model/ina_fp32_dpi.c $SIM_TOP tb_fp32 $SIM_SEED 1 +seed=1"
+    else
+      args=$(awk -v name="$test" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' \
+        dv/tests/top.list) || {
+        echo "unknown test $test" >"$log"
+        echo unknown-test
+        return
+      }
+      seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
+      args="-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c $SIM_TOP tb $SIM_SEED ${seed:-1} $args"
+    fi
+    # A livelocked design can print without end, so only the tail of its log is kept
+    # shellcheck disable=SC2086
+    (cd "$dir" && timeout "$limit" $SIM_CMD $args) 2>&1 | tail -c 4000000 >"$log"
+    rc=${PIPESTATUS[0]}
+    summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+    if [ $rc -eq 124 ]; then
+      echo time-out
+    elif [ $rc -ne 0 ] || { [ -n "$summary" ] && ! grep -qE ' 0 failed' <<<"$summary"; }; then
+      echo fail
+    elif [ -z "$summary" ]; then
+      echo no-summary
+    else
+      echo pass
+    fi
+  }
+
+  if [ "$kind" = base ]; then
+    dir=$build/base/$name
+    fresh_copy "$dir"
+    outcome=$(run_test "$dir" "$name" "$dir/test.log")
+    printf '%s\t%s\n' "$name" "$outcome" >"$build/base/$name.result"
+    exit 0
+  fi
+
+  id=$name
+  dir=$build/$id
+  fresh_copy "$dir"
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ _ _ file line old new test _ <<<"$row"
+  finish() {
+    printf '%s\t%s\t%s\t%s\n' "$id" "$1" "$test" "$2" >"$dir/result"
+    exit 0
+  }
+
+  # The old text must still be on its line, or on exactly one other line
+  strip() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'; }
+  [ -f "$dir/$file" ] || finish line-gone "no file $file"
+  if [ "$(sed -n "${line}p" "$dir/$file" | strip)" = "$old" ]; then
+    target=$line
+    note=""
+  else
+    matches=$(strip <"$dir/$file" | awk -v old="$old" '$0 == old { print NR }')
+    [ "$(wc -w <<<"$matches")" -eq 1 ] || finish line-gone "old text not on line $line"
+    target=$matches
+    note="moved to line $target; "
+  fi
+
+  # Plant the fault in the copy only, and keep the design beside it for proofs
+  mkdir -p "$dir/gold"
+  cp -r "$dir/rtl" "$dir/gold/"
+  awk -v target="$target" -v new="$new" \
+    'NR == target { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) new; next } { print }' \
+    "$dir/$file" >"$dir/mutated.sv"
+  mv "$dir/mutated.sv" "$dir/$file"
+  # A mutant that does not elaborate kills nothing and leaves the table
+  if ! (cd "$dir" && slang --top ina_top -f rtl/ina.f -f rtl/ina_sim.f) >"$dir/build.log" 2>&1; then
+    finish no-build "${note}does not elaborate"
+  fi
+
+  outcome=$(run_test "$dir" "$test" "$dir/test.log")
+  case $outcome in
+    fail) finish killed "${note}by $test" ;;
+    unknown-test) finish no-baseline "${note}unknown test $test" ;;
+  esac
+  result=survived
+  detail="${note}$test gave $outcome"
+
+  # Follow-ups of a survivor: a further test, an eqy proof run in this folder
+  # (the design is in gold/rtl, the mutant in rtl), or a waiver
+  if [ -f "$followup" ]; then
+    while IFS=$'\t' read -r _ action argument; do
+      case $action in
+        test)
+          extra=$(run_test "$dir" "$argument" "$dir/$argument.log")
+          if [ "$extra" = fail ]; then
+            result=killed
+            detail="${note}by $argument"
+          else
+            detail="$detail, $argument gave $extra"
+          fi
+          ;;
+        equivalent)
+          if (cd "$dir" && timeout "$limit" eqy -f -d eqy -j 1 "$argument") >"$dir/eqy.log" 2>&1; then
+            result=equivalent
+            detail="${note}proved by $argument"
+          else
+            detail="$detail, proof $argument failed"
+          fi
+          ;;
+        waived)
+          result=waived
+          detail="${note}$argument"
+          ;;
+      esac
+      [ "$result" = survived ] || break
+    done < <(awk -F'\t' -v id="$id" '$1 == id' "$followup")
+  fi
+  finish "$result" "$detail"
+fi
+
+while getopts "uj:t:" option; do
+  case $option in
+    u) update=1 ;;
+    j) jobs=$OPTARG ;;
+    t) limit=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+
+if [ -z "${SIM_CMD:-}" ] || [ -z "${SIM_TOP:-}" ] || [ -z "${SIM_SEED:-}" ]; then
+  echo "SIM_CMD, SIM_TOP and SIM_SEED are not set: run this through make mutants"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+command -v slang >/dev/null || {
+  echo "missing tool: slang"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+# Rows to run and the tests that they need
+if [ $# -gt 0 ]; then
+  ids="$*"
+else
+  ids=$(awk -F'\t' '!/^#/ && $1 != "id" { print $1 }' "$table")
+fi
+tests=$(for id in $ids; do
+  awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table"
+  [ -f "$followup" ] && awk -F'\t' -v id="$id" '$1 == id && $2 == "test" { print $3 }' "$followup"
+done | sort -u)
+
+rm -rf "$build/base"
+mkdir -p "$build/base"
+for id in $ids; do rm -f "$build/$id/result"; done
+{
+  for test in $tests; do echo "base $test"; done
+  for id in $ids; do echo "mutant $id"; done
+} | xargs -P "$jobs" -L 1 sh -c '"$0" --one "$1" "$2" "'"$limit"'"' "$self"
+
+# A test that fails on the design itself kills nothing
+for test in $tests; do
+  outcome=$(cut -f2 "$build/base/$test.result" 2>/dev/null)
+  [ "$outcome" = pass ] || echo "BASELINE $test ${outcome:-did not run}"
+done
+
+: >"$build/results.tsv"
+for id in $ids; do
+  if [ -f "$build/$id/result" ]; then
+    IFS=$'\t' read -r _ result test detail <"$build/$id/result"
+  else
+    result=no-baseline
+    test=?
+    detail="worker did not finish"
+  fi
+  if [ "$result" = killed ] || [ "$result" = survived ]; then
+    for needed in $test $(grep -o 'by [a-z0-9_]*' <<<"$detail" | cut -d' ' -f2); do
+      if [ "$(cut -f2 "$build/base/$needed.result" 2>/dev/null)" != pass ]; then
+        result=no-baseline
+        detail="$needed fails on the design"
+      fi
+    done
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$result" "$detail" >>"$build/results.tsv"
+  printf '%-11s %s %s\n' "$(tr '[:lower:]' '[:upper:]' <<<"$result")" "$id" "$detail"
+done
+
+if [ $update -eq 1 ]; then
+  # A kill by a follow-up test names that test
+  awk -F'\t' -v OFS='\t' 'FILENAME == ARGV[1] { result[$1] = $2; detail[$1] = $3; next }
+    !/^#/ && ($1 in result) {
+      $9 = result[$1]
+      if ($9 == "killed" && match(detail[$1], /by [a-z0-9_]+/) && substr(detail[$1], RSTART + 3, RLENGTH - 3) != $8)
+        $9 = "killed " substr(detail[$1], RSTART, RLENGTH)
+    }
+    { print }' \
+    "$build/results.tsv" "$table" >"$build/table.tsv"
+  cat "$build/table.tsv" >"$table"
+fi
+
+# Summary: passed counts kills and proofs, failed counts survivors
+waivers=0
+[ -f "$followup" ] && waivers=$(awk -F'\t' '$2 == "waived"' "$followup" | wc -l)
+awk -F'\t' -v waivers="$waivers" '
+  { count[$2]++ }
+  END {
+    passed = count["killed"] + count["equivalent"]
+    failed = count["survived"] + count["no-baseline"]
+    if (waivers > 2) { print "more than two waivers in the follow-ups"; failed++ }
+    printf "%d killed, %d equivalent, %d waived, %d no build, %d line gone\n",
+      count["killed"], count["equivalent"], count["waived"], count["no-build"], count["line-gone"]
+    printf "mutants: %d passed, %d failed\n", passed, failed
+    exit failed > 0
+  }' "$build/results.tsv"
