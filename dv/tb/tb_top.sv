@@ -9,6 +9,7 @@ module tb;
 
   localparam realtime CLOCK_HALF_PERIOD = 1.25ns;
   localparam longint unsigned DEFAULT_WATCHDOG = 20000;
+  localparam longint unsigned DEFAULT_CYCLE_LIMIT = 1000000;
 
   logic clk;
 
@@ -63,6 +64,7 @@ module tb;
   string test_name;
   int unsigned seed;
   longint unsigned watchdog_limit;
+  longint unsigned cycle_limit;
 
   task automatic finish_test();
     ina_report::note($sformatf("test %s seed %0d ends", test_name, seed));
@@ -76,10 +78,16 @@ module tb;
     longint unsigned last_progress;
     longint unsigned quiet_cycles;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = DEFAULT_WATCHDOG;
+    if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = DEFAULT_CYCLE_LIMIT;
     last_progress = 0;
     quiet_cycles  = 0;
     forever begin
       @(posedge clk);
+      // A livelock keeps handshaking, so the whole test also has a cycle limit
+      if (tb_cycle >= cycle_limit) begin
+        ina_report::fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));
+        finish_test();
+      end
       if (tb_progress != last_progress) begin
         last_progress = tb_progress;
         quiet_cycles  = 0;
