@@ -337,7 +337,9 @@ the stored result with its invalid flag.
 Each completed slot generation produces exactly one result. Results of
 different slots may leave in any order. Results and re-sends share the port
 and are taken in turn at packet boundaries. A re-send whose result is still
-being computed waits without holding up results.
+being computed waits without holding up results. The order of a result and a
+re-send of the same result is free, so a re-send can leave before the
+multicast result that it repeats.
 
 The slot's stored result stays in the result memory until the next generation
 of the slot completes, which cannot happen before every worker has sent the
