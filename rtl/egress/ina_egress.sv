@@ -130,14 +130,17 @@ module ina_egress
   assign stream_store_lookup_slot[RESEND_QUEUE] = resend_queue_head.slot;
 
   // Result store
+  // The slot clear is taken from the result queue's input stage, one cycle
+  // after the decision, to keep the decision off the wide flag enables. No
+  // send reads the slot in between, because busy held every other seq.
   ina_result_store #(
       .LOOKUPS(QUEUES)
   ) u_store (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .clear_valid            (sched_egress_result_valid),
-      .clear_slot             (sched_egress_result.slot),
-      .clear_flow             (sched_egress_result.flow),
+      .clear_valid            (result_stage_valid),
+      .clear_slot             (result_stage.slot),
+      .clear_flow             (result_stage.flow),
       .dp_store_wr_valid      (dp_egress_result_valid),
       .dp_store_wr            (dp_egress_result),
       .lookup_slot            (stream_store_lookup_slot),

@@ -63,8 +63,10 @@ module ina_egress_chk
   logic             [  NUM_SLOTS-1:0][NUM_GROUPS-1:0] written_groups_q;
   logic             [  NUM_SLOTS-1:0][     SEQ_W-1:0] written_seq_q;
   logic             [  NUM_SLOTS-1:0][    FLOW_W-1:0] pushed_flow_q;
+  logic             [  NUM_SLOTS-1:0]                 written_last_q;
   logic             [GROUP_IDX_W-1:0]                 read_group;
   logic                                               overwrite_in_use;
+  logic                                               clear_in_use;
 
   // Round robin skips of a head that could start
   logic             [     QUEUES-1:0]                 head_can_start;
@@ -96,16 +98,20 @@ module ina_egress_chk
     end
   end
 
-  // Store tracking
+  // Store tracking, cleared from the result queue's input stage like the store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_groups_q <= '0;
       written_seq_q    <= '0;
       pushed_flow_q    <= '0;
+      written_last_q   <= '0;
     end else begin
-      if (sched_egress_result_valid) begin
-        written_groups_q[sched_egress_result.slot] <= '0;
-        pushed_flow_q[sched_egress_result.slot]    <= sched_egress_result.flow;
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        written_last_q[slot] <= written_groups_q[slot][NUM_GROUPS-1];
+      end
+      if (result_stage_valid) begin
+        written_groups_q[result_stage.slot] <= '0;
+        pushed_flow_q[result_stage.slot]    <= result_stage.flow;
       end
       if (dp_egress_result_valid) begin
         if (dp_egress_result.group == '0) begin
@@ -127,6 +133,17 @@ module ina_egress_chk
       if (send_valid[index] && (send_slot[index] == dp_egress_result.slot)
           && (send_seq[index] != dp_egress_result.seq)) begin
         overwrite_in_use = 1'b1;
+      end
+    end
+  end
+
+  // A queued or streaming send of another seq on the cleared slot
+  always_comb begin
+    clear_in_use = 1'b0;
+    for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+      if (send_valid[index] && (send_slot[index] == result_stage.slot)
+          && (send_seq[index] != result_stage.seq)) begin
+        clear_in_use = 1'b1;
       end
     end
   end
@@ -254,6 +271,15 @@ module ina_egress_chk
 
   a_no_overwrite_in_use :
   assert property (dp_egress_result_valid |-> !overwrite_in_use);
+
+  a_no_clear_in_use :
+  assert property (result_stage_valid |-> !clear_in_use);
+
+  // The invalid flag of the last beat lands a cycle after the group 3 write
+  a_invalid_flag_settled :
+  assert property (stream_store_rd_valid
+    && (stream_store_rd_beat == BEAT_IDX_W'(PAYLOAD_BEATS - 1)) |->
+    written_last_q[stream_store_rd_slot]);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -3,8 +3,9 @@
 // One folded result per slot, kept as eight beat memories of 128 x 256 bits,
 // so a 512-bit group write from the datapath goes to two of them and a beat
 // read to one. Per-slot flops hold the flow, sequence, valid and invalid flags
-// of the stored result. A result or aborted descriptor clears its slot's valid
-// flag and records its flow, and the group 0 write sets valid with its seq.
+// of the stored result. A result or aborted descriptor in the result queue's
+// input stage clears its slot's valid flag and records its flow, and the write
+// of group 0 sets valid. The seq and invalid flags follow a cycle later.
 module ina_result_store
   import ina_pkg::*;
 #(
@@ -12,7 +13,7 @@ module ina_result_store
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
-    // Result and aborted descriptors taken by the result queue
+    // Result and aborted descriptors in the result queue's input stage
     input  logic                                                   clear_valid,
     input  logic           [               SLOT_W-1:0]             clear_slot,
     input  logic           [               FLOW_W-1:0]             clear_flow,
@@ -39,6 +40,12 @@ module ina_result_store
   logic [    NUM_SLOTS-1:0]             slot_invalid_q;
   logic [    NUM_SLOTS-1:0][FLOW_W-1:0] slot_flow_q;
   logic [    NUM_SLOTS-1:0][ SEQ_W-1:0] slot_seq_q;
+
+  // Flag write, one cycle behind the memory write
+  logic [    NUM_SLOTS-1:0]             flag_write_q;
+  logic                                 flag_first_q;
+  logic                                 flag_invalid_q;
+  logic [        SEQ_W-1:0]             flag_seq_q;
 
   // Beat memories
   logic [PAYLOAD_BEATS-1:0]             beat_wr_en;
@@ -67,6 +74,14 @@ module ina_result_store
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flag_write_q[slot] <= 1'b0;
+      end else begin
+        flag_write_q[slot] <= write_hit;
+      end
+    end
+
     // Flow, seq and invalid are qualified by the reset valid flag
     always_ff @(posedge clk) begin
       if (clear_hit) begin
@@ -75,24 +90,38 @@ module ina_result_store
     end
 
     always_ff @(posedge clk) begin
-      if (write_hit && first_group) begin
-        slot_seq_q[slot] <= dp_store_wr.seq;
+      if (flag_write_q[slot] && flag_first_q) begin
+        slot_seq_q[slot] <= flag_seq_q;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (write_hit) begin
-        slot_invalid_q[slot] <= dp_store_wr.invalid || (!first_group && slot_invalid_q[slot]);
+      if (flag_write_q[slot]) begin
+        slot_invalid_q[slot] <= flag_invalid_q || (!flag_first_q && slot_invalid_q[slot]);
       end
     end
   end
 
+  // Fields of the flag write, qualified by the reset write bits
+  always_ff @(posedge clk) begin
+    if (dp_store_wr_valid) begin
+      flag_first_q   <= (dp_store_wr.group == '0);
+      flag_invalid_q <= dp_store_wr.invalid;
+      flag_seq_q     <= dp_store_wr.seq;
+    end
+  end
+
   // Head lookups
+  // The valid flag is set with the group 0 write but its seq lands a cycle
+  // later, so the lookup takes that seq from the flag write meanwhile.
   always_comb begin
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
       lookup_valid[port] = slot_valid_q[lookup_slot[port]];
       lookup_flow[port]  = slot_flow_q[lookup_slot[port]];
       lookup_seq[port]   = slot_seq_q[lookup_slot[port]];
+      if (flag_write_q[lookup_slot[port]] && flag_first_q) begin
+        lookup_seq[port] = flag_seq_q;
+      end
     end
   end
 
@@ -120,6 +149,8 @@ module ina_result_store
   end
 
   // Beat and flag of the last read
+  // The invalid flag lands a cycle after its group write, and the last beat is
+  // read at the earliest seven cycles after the group 3 write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_beat_q    <= '0;

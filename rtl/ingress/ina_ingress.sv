@@ -100,6 +100,11 @@ module ina_ingress
   logic                                queue_push;
   logic                                queue_pop;
   logic            [      ENTRY_W-1:0] head_entry;
+  logic                                head_load;
+  entry_header_t                       head_header_d;
+  entry_header_t                       head_header_q;
+  entry_verdict_t                      head_verdict_d;
+  entry_verdict_t                      head_verdict_q;
 
   // Commit request and drop outputs
   logic                                commit_req_valid_q;
@@ -337,18 +342,51 @@ module ina_ingress
     end
   end
 
+  // Head fields
+  // We keep a copy of the head entry's fields in flops, loaded on the push or
+  // pop that changes the head, so that the scheduler does not see them through
+  // the entry mux. The valid bits are a thermometer code, so the new head is
+  // the pushed entry exactly when position 1 is empty.
+  assign head_load = (queue_pop && queue_valid_q[1])
+      || (queue_push && !queue_valid_q[1] && (queue_pop || !queue_valid_q[0]));
+
+  always_comb begin
+    if (queue_valid_q[1]) begin
+      head_header_d  = entry_header_q[queue_entry_q[1]];
+      head_verdict_d = entry_verdict_q[queue_entry_q[1]];
+    end else begin
+      head_header_d            = entry_header_q[commit_ingress_verdict.entry];
+      head_verdict_d.stamp     = commit_ingress_verdict.stamp;
+      head_verdict_d.slot      = commit_ingress_verdict.slot;
+      head_verdict_d.count     = commit_ingress_verdict.count;
+      head_verdict_d.complete  = commit_ingress_verdict.complete;
+      head_verdict_d.group_tag = commit_ingress_verdict.group_tag;
+      head_verdict_d.mask      = commit_ingress_verdict.mask;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_header_q  <= '0;
+      head_verdict_q <= '0;
+    end else if (head_load) begin
+      head_header_q  <= head_header_d;
+      head_verdict_q <= head_verdict_d;
+    end
+  end
+
   // Scheduler view
   always_comb begin
     ingress_sched_head.valid     = queue_valid_q[0];
     ingress_sched_head.entry     = head_entry;
-    ingress_sched_head.stamp     = entry_verdict_q[head_entry].stamp;
-    ingress_sched_head.slot      = entry_verdict_q[head_entry].slot;
-    ingress_sched_head.count     = entry_verdict_q[head_entry].count;
-    ingress_sched_head.complete  = entry_verdict_q[head_entry].complete;
-    ingress_sched_head.flow      = entry_header_q[head_entry].flow;
-    ingress_sched_head.seq       = entry_header_q[head_entry].seq;
-    ingress_sched_head.group_tag = entry_verdict_q[head_entry].group_tag;
-    ingress_sched_head.mask      = entry_verdict_q[head_entry].mask;
+    ingress_sched_head.stamp     = head_verdict_q.stamp;
+    ingress_sched_head.slot      = head_verdict_q.slot;
+    ingress_sched_head.count     = head_verdict_q.count;
+    ingress_sched_head.complete  = head_verdict_q.complete;
+    ingress_sched_head.flow      = head_header_q.flow;
+    ingress_sched_head.seq       = head_header_q.seq;
+    ingress_sched_head.group_tag = head_verdict_q.group_tag;
+    ingress_sched_head.mask      = head_verdict_q.mask;
   end
 
   always_comb begin
