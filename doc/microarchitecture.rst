@@ -134,8 +134,9 @@ one cycle, which is what the datapath consumes.
 
 A dropped frame returns its entry to free, and a later frame overwrites its
 payload, which leaves nothing of it behind. The lane ready, ``tready``, is a
-flop. It is high while a frame is being received and, between frames, whenever
-an entry will be free in the next cycle. It falls only when all four entries
+flop gated by the synchronized reset. It is high while a frame is being
+received and, between frames, whenever an entry will be free in the next
+cycle. It falls only when all four entries
 are past fill.
 
 Commit pipeline
@@ -227,8 +228,9 @@ The lane head and the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An applied entry joins its lane's head queue, a four-deep shift queue of entry
-numbers in verdict order. The head fields are flops selected by the front entry
-number, which lets the scheduler see them early in the cycle. The scheduler
+numbers in verdict order. The head fields are a copy of the front entry's
+fields in flops, loaded by the push or pop that changes the head, so the
+scheduler sees them straight from flops. The scheduler
 also sees, for each entry of both lanes, whether it is waiting, with its stamp,
 slot and flow. A pop moves the head entry to read, and the next entry is the
 head from the following cycle. The datapath reads the four groups of the entry
@@ -603,10 +605,14 @@ Result store validity
 ~~~~~~~~~~~~~~~~~~~~~
 
 For each slot the store keeps a valid bit, the flow and sequence number of the
-stored result, and its invalid flag, all in flops. Pushing a result or aborted
-descriptor clears the valid bit of its slot and records its flow. The write of
-group 0 from the datapath sets the bit again with its sequence number, and the
-invalid flag is the OR over the four group writes. A queue head can start when
+stored result, and its invalid flag, all in flops. A result or aborted
+descriptor clears the valid bit of its slot and records its flow in the cycle
+after its push, from the result queue's input stage. That is safe because the
+pass was held while any send of another sequence number read the slot, and its
+own descriptor reaches the queue head later. The write of group 0 from the
+datapath sets the bit again. The sequence number and the invalid flag, the OR
+over the four group writes, are written one cycle after each group write, and
+the head check takes the pending sequence number in the meantime. A queue head can start when
 its slot is valid and the stored flow and sequence number equal the
 descriptor's. The check is registered, and a head can start one cycle after
 group 0 lands. Since a send reads one beat (half a group) a cycle and the
@@ -706,8 +712,9 @@ and interrupt at their reset values. RAM contents, datapath operands and queue
 descriptors are not reset, because each use of them is qualified by a valid
 bit, count or state that is reset.
 
-The lane ``tready`` flops and the egress ``tvalid`` are reset low, and
-``tready`` rises on the first clock after the synchronized reset is released.
+The lane ``tready`` flops reset high and are gated by the synchronized reset,
+so ``tready`` is low in reset and high in the first cycle after the release.
+The egress ``tvalid`` is reset low.
 A reset in mid-traffic discards the contributions in the block and any result
 packet that is partly sent. The interface specification (section Clock and
 reset) says what the receiver does with the open packet.

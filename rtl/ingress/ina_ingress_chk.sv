@@ -224,8 +224,7 @@ module ina_ingress_chk
       s_axis_tuser
   ));
 
-  // Ready follows the free entries between frames. It is a flop that leaves
-  // reset low, so it rises in the second cycle after the reset ends.
+  // Ready follows the free entries between frames
   a_tready_in_frame :
   assert property (in_frame |-> s_axis_tready);
 
