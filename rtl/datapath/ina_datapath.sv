@@ -5,32 +5,6 @@
 // their phase accumulators, and a completing or abort pass then folds the four
 // phases of the group into its rounded result. Every step sits at a fixed
 // offset from the group's issue, so nothing stalls.
-//
-// Group g of a pass issued in cycle P is in stage n in cycle P+g+n:
-//   s0   ingress read, S read of the updated phases
-//   s1   ingress and S data into the update operands
-//   s2   update TwoSum issue
-//   s3   S read of the other phases (fold)
-//   s4   C read of the updated phases
-//   s5   C data into the compensation operand
-//   s6   (s, e) out, S write, compensation add issue, fold S operands
-//   s7   C read of the other phases (fold), TwoSum(S0, S1) and TwoSum(S2, S3)
-//   s9   C + e out, C write, fold C operands
-//   s10  C0 + C1 and C2 + C3
-//   s11  TwoSum(u, v) and f + g
-//   s13  (C0 + C1) + (C2 + C3)
-//   s15  (f + g) + h
-//   s18  t = ((f + g) + h) + c
-//   s21  r = w + t
-//   s24  r out, NaN test
-//   s25  result group out
-//
-// An S word read at s0 is written at s6 and a C word read at s4 is written at
-// s9, so the two loops close in seven and six cycles. A (slot, phase) pair
-// comes back at the earliest eight cycles later, after two merged passes.
-// We read the folded phases at s3 and s7, late enough that every write of a
-// pass issued four or more cycles before has landed, and still inside the
-// four-cycle read window that the group's RAM gives this pass.
 module ina_datapath
   import ina_pkg::*;
 (
@@ -226,6 +200,13 @@ module ina_datapath
   end
 
   // Accumulator reads and writes
+  //
+  // An S word read at s0 is written at s6 and a C word read at s4 is written at
+  // s9, so the two loops close in seven and six cycles. A (slot, phase) pair
+  // comes back at the earliest eight cycles later, after two merged passes.
+  // We read the folded phases at s3 and s7, late enough that every write of a
+  // pass issued four or more cycles before has landed, and still inside the
+  // four-cycle read window that the group's RAM gives this pass.
   always_comb begin
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       dp_acc_sum_update_rd_en[phase] = issue_valid_s0 && issue_ctrl_s0.load[phase];
