@@ -149,7 +149,7 @@ module ina_commit
   logic            [      SLOT_W-1:0] teardown_base;
   logic            [     LOG2W_W-1:0] teardown_log2_window;
   logic            [      GTAG_W-1:0] teardown_group_tag;
-  logic                               pipe_flow_busy;
+  logic                               verdict_flow_busy;
   logic                               release_valid;
   logic            [      FLOW_W-1:0] release_flow;
   logic            [      SLOT_W-1:0] release_base;
@@ -568,11 +568,12 @@ module ina_commit
 
   assign commit_ctrl_flow_state = flow_states;
 
-  // Teardown walker. A commit that read its flow as active before the teardown
-  // is still applied, so the walker waits for it in C2 to C4.
-  assign pipe_flow_busy = (valid_c2 && (flow_c2.state == FLOW_ACTIVE) && (token_c2.req.flow == teardown_flow))
-                       || (valid_c3 && (flow_c3.state == FLOW_ACTIVE) && (token_c3.req.flow == teardown_flow))
-                       || (verdict_valid_c4 && flow_active_c4 && (flow_c4 == teardown_flow));
+  // Teardown walker. An applied commit shows as waiting in its lane only from
+  // the cycle after its verdict, so the walker also waits on a verdict of the
+  // flow in C4. Commits in C2 and C3 need no check, because the walker reaches
+  // its lanes step two cycles after the flow turns draining, and by then they
+  // have read it as draining.
+  assign verdict_flow_busy = verdict_valid_c4 && flow_active_c4 && (flow_c4 == teardown_flow);
 
   ina_teardown #(
       .NUM_FLOWS(NUM_FLOWS),
@@ -586,7 +587,7 @@ module ina_commit
     .teardown_log2_window           (teardown_log2_window),
     .teardown_group_tag             (teardown_group_tag),
     .ingress_commit_entries         (ingress_commit_entries),
-    .pipe_flow_busy                 (pipe_flow_busy),
+    .verdict_flow_busy              (verdict_flow_busy),
     .slot_entries                   (slot_entries),
     .commit_sched_abort_valid       (commit_sched_abort_valid),
     .commit_sched_abort             (commit_sched_abort),

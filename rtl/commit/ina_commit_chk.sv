@@ -20,6 +20,7 @@ module ina_commit_chk
   input logic                                               hold_valid,
   // Classification stage
   input logic                                               commit_valid,
+  input logic              [   FLOW_W-1:0]                  commit_flow,
   input logic              [    SEQ_W-1:0]                  commit_seq,
   input logic              [   RANK_W-1:0]                  commit_rank,
   input ina_flow_state_e                                    commit_flow_state,
@@ -61,6 +62,10 @@ module ina_commit_chk
   // Request to verdict: C0, the lane 1 hold, C1, C2 and C3
   localparam int unsigned VERDICT_LATENCY_MAX = 5;
   localparam int unsigned AGE_W = 3;
+  // Order numbers stay unique over every request that can be pending at once
+  localparam int unsigned ORDER_W = $clog2(NUM_LANES * NUM_ENTRIES) + 1;
+
+  typedef logic [ORDER_W-1:0] order_t;
 
   // Previous cycle
   ina_slot_entry_t [NUM_SLOTS-1:0]                             slot_entries_q;
@@ -80,12 +85,25 @@ module ina_commit_chk
   logic            [NUM_LANES-1:0][NUM_ENTRIES-1:0][AGE_W-1:0] pending_age_q;
   logic                                                        op_outstanding_q;
 
+  // Commit order and flow starts
+  order_t          [NUM_LANES-1:0][NUM_ENTRIES-1:0]            pending_order_q;
+  order_t          [NUM_LANES-1:0]                             request_order;
+  order_t                                                      request_order_d;
+  order_t                                                      request_order_q;
+  order_t                                                      verdict_order_q;
+  logic            [    SEQ_W-1:0]                             op_start_q;
+  logic            [NUM_FLOWS-1:0][      SEQ_W-1:0]            flow_starts_q;
+
   logic                                                        verdict_any;
   logic                                                        verdict_applied;
   logic            [  STAMP_W-1:0]                             verdict_stamp;
+  logic                                                        verdict_complete;
+  logic            [   SLOT_W-1:0]                             verdict_slot;
   logic                                                        op_accept;
   logic            [    SEQ_W-1:0]                             window;
   ina_slot_entry_t                                             table_entry;
+  ina_slot_state_e                                             verdict_slot_state;
+  logic            [    SEQ_W-1:0]                             commit_start;
   ina_slot_state_e                                             abort_state;
   logic            [    SEQ_W-1:0]                             abort_tag;
   logic            [   MASK_W-1:0]                             abort_bitmap;
@@ -94,14 +112,29 @@ module ina_commit_chk
   logic                                                        abort_lane_busy;
   logic                                                        release_lane_busy;
 
-  assign verdict_any     = |commit_ingress_verdict_valid;
-  assign verdict_applied = commit_ingress_verdict[0].applied;
-  assign verdict_stamp   = commit_ingress_verdict[0].stamp;
-  assign op_accept       = ctrl_commit_op_valid && commit_ctrl_op_ready;
-  assign window          = SEQ_W'(1'b1) << commit_log2_window;
+  assign verdict_any = |commit_ingress_verdict_valid;
+  assign op_accept   = ctrl_commit_op_valid && commit_ctrl_op_ready;
+  assign window      = SEQ_W'(1'b1) << commit_log2_window;
+
+  // Fields of the one verdict in this cycle
+  always_comb begin
+    verdict_applied  = commit_ingress_verdict[0].applied;
+    verdict_stamp    = commit_ingress_verdict[0].stamp;
+    verdict_complete = commit_ingress_verdict[0].complete;
+    verdict_slot     = commit_ingress_verdict[0].slot;
+    for (int unsigned lane = 1; lane < NUM_LANES; lane++) begin
+      if (commit_ingress_verdict_valid[lane]) begin
+        verdict_applied  = commit_ingress_verdict[lane].applied;
+        verdict_stamp    = commit_ingress_verdict[lane].stamp;
+        verdict_complete = commit_ingress_verdict[lane].complete;
+        verdict_slot     = commit_ingress_verdict[lane].slot;
+      end
+    end
+  end
 
   always_comb begin
     table_entry = '0;
+    verdict_slot_state = SLOT_FREE;
     abort_state = SLOT_FREE;
     abort_tag = '0;
     abort_bitmap = '0;
@@ -109,6 +142,9 @@ module ina_commit_chk
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       if (commit_slot == SLOT_W'(slot)) begin
         table_entry = slot_entries[slot];
+      end
+      if (verdict_slot == SLOT_W'(slot)) begin
+        verdict_slot_state = slot_entries[slot].state;
       end
       if (commit_sched_abort.slot == SLOT_W'(slot)) begin
         abort_state  = slot_entries[slot].state;
@@ -121,9 +157,13 @@ module ina_commit_chk
 
   always_comb begin
     abort_flow_state = FLOW_IDLE;
+    commit_start     = '0;
     for (int unsigned flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin
       if (commit_sched_abort.flow == FLOW_W'(flow_index)) begin
         abort_flow_state = flow_states[flow_index];
+      end
+      if (commit_flow == FLOW_W'(flow_index)) begin
+        commit_start = flow_starts_q[flow_index];
       end
     end
   end
@@ -182,6 +222,53 @@ module ina_commit_chk
     end
   end
 
+  // Request order numbers, lane 0 first in a tie
+  always_comb begin
+    request_order_d = request_order_q;
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      request_order[lane] = request_order_d;
+      request_order_d     = request_order_d + ORDER_W'(ingress_commit_req_valid[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_order_q <= '0;
+    end else if (|ingress_commit_req_valid) begin
+      request_order_q <= request_order_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_order_q <= '0;
+    end else if (verdict_any) begin
+      verdict_order_q <= verdict_order_q + ORDER_W'(1'b1);
+    end
+  end
+
+  // Start sequence of each flow, taken from the setup op when the flow turns
+  // active
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_start_q <= '0;
+    end else if (op_accept) begin
+      op_start_q <= ctrl_commit_op.cfg.start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_starts_q <= '0;
+    end else begin
+      for (int unsigned flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin
+        if ((flow_states_q[flow_index] == FLOW_IDLE) && (flow_states[flow_index] == FLOW_ACTIVE)) begin
+          flow_starts_q[flow_index] <= op_start_q;
+        end
+      end
+    end
+  end
+
   // Stamps and outstanding requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,14 +280,16 @@ module ina_commit_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q     <= '0;
-      pending_age_q <= '0;
+      pending_q       <= '0;
+      pending_age_q   <= '0;
+      pending_order_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
         for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
           if (ingress_commit_req_valid[lane] && (ingress_commit_req[lane].entry == ENTRY_W'(entry))) begin
-            pending_q[lane][entry]     <= 1'b1;
-            pending_age_q[lane][entry] <= '0;
+            pending_q[lane][entry]       <= 1'b1;
+            pending_age_q[lane][entry]   <= '0;
+            pending_order_q[lane][entry] <= request_order[lane];
           end else if (commit_ingress_verdict_valid[lane]
                        && (commit_ingress_verdict[lane].entry == ENTRY_W'(entry))) begin
             pending_q[lane][entry] <= 1'b0;
@@ -243,6 +332,22 @@ module ina_commit_chk
     !(commit_slot_write && (commit_slot_entry.state != SLOT_ACTIVE))
     || (commit_slot_entry.state == SLOT_FRESH)
     || ((commit_slot_entry.state == SLOT_DONE) && (commit_tag_diff == window)));
+
+  // A new generation takes the commit's seq as its tag, W on from a done
+  // slot, and the first after setup lies in [start, start + W)
+  a_generation_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(commit_slot_write && (commit_slot_entry.state != SLOT_ACTIVE)) || (commit_slot_next.tag == commit_seq));
+
+  a_generation_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(commit_slot_write && (commit_slot_entry.state == SLOT_DONE))
+    || (commit_slot_next.tag == commit_slot_entry.tag + window));
+
+  a_first_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(commit_slot_write && (commit_slot_entry.state == SLOT_FRESH))
+    || ((commit_seq - commit_start) < window));
 
   // Done exactly when the bitmap equals the mask
   a_done_iff_mask :
@@ -297,11 +402,15 @@ module ina_commit_chk
     logic entry_held_q;
     logic written_q;
     logic [COUNT_W-1:0] entry_ones;
+    logic entry_done;
 
     assign entry_held = (slot_entries[slot].state == SLOT_ACTIVE) || (slot_entries[slot].state == SLOT_DONE);
     assign entry_held_q = (slot_entries_q[slot].state == SLOT_ACTIVE) || (slot_entries_q[slot].state == SLOT_DONE);
     assign written_q = slot_write_q && (slot_write_slot_q == SLOT_W'(unsigned'(slot)));
     assign entry_ones = COUNT_W'(unsigned'($countones(slot_entries[slot].bitmap)));
+    assign entry_done = (slot_entries[slot].state == SLOT_DONE)
+                     && ((slot_entries_q[slot].state != SLOT_DONE)
+                         || (slot_entries[slot].tag != slot_entries_q[slot].tag));
 
     a_bits_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -325,6 +434,10 @@ module ina_commit_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       !((slot_entries[slot].state == SLOT_FRESH) && (slot_entries_q[slot].state != SLOT_FRESH))
       || (slot_entries_q[slot].state == SLOT_FREE));
+
+    a_done_by_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !entry_done || (verdict_any && verdict_complete && (verdict_slot == SLOT_W'(unsigned'(slot)))));
   end
 
   // Flow life cycle
@@ -346,10 +459,25 @@ module ina_commit_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (commit_ingress_verdict_valid & (commit_ingress_verdict_valid - NUM_LANES'(1'b1))) == '0);
 
+  // Complete exactly when the verdict's own commit left its slot done
+  a_complete_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(verdict_any && verdict_applied) || (verdict_complete == (verdict_slot_state == SLOT_DONE)));
+
+  a_complete_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(verdict_any && !verdict_applied) || !verdict_complete);
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_verdict_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
       !commit_ingress_verdict_valid[lane] || pending_q[lane][commit_ingress_verdict[lane].entry]);
+
+    // Verdicts leave in commit order
+    a_verdict_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !commit_ingress_verdict_valid[lane]
+      || (pending_order_q[lane][commit_ingress_verdict[lane].entry] == verdict_order_q));
 
     for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry
       a_verdict_latency :
@@ -457,6 +585,7 @@ bind ina_commit ina_commit_chk #(
   .ingress_commit_entries      (ingress_commit_entries),
   .hold_valid                  (hold_valid_q),
   .commit_valid                (valid_c3),
+  .commit_flow                 (token_c3.req.flow),
   .commit_seq                  (token_c3.req.seq),
   .commit_rank                 (token_c3.req.rank),
   .commit_flow_state           (flow_c3.state),

@@ -23,7 +23,7 @@ module ina_teardown
   input  logic              [   GTAG_W-1:0]                  teardown_group_tag,
   // Contributions still on their way
   input  ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_commit_entries,
-  input  logic                                               pipe_flow_busy,
+  input  logic                                               verdict_flow_busy,
   // Slot table
   input  ina_slot_entry_t   [NUM_SLOTS-1:0]                  slot_entries,
   // Abort passes
@@ -90,9 +90,9 @@ module ina_teardown
     end
   end
 
-  // Contributions of the flow still waiting in a lane or in the pipeline
+  // Contributions of the flow still waiting in a lane or in C4
   always_comb begin
-    lanes_busy = pipe_flow_busy;
+    lanes_busy = verdict_flow_busy;
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
         if (ingress_commit_entries[lane][entry].waiting
