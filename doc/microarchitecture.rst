@@ -668,7 +668,9 @@ below, one flow at a time, taking the lowest-numbered draining flow first.
      - Reads the base, window and group tag of the flow.
    * - Lanes
      - Waits until no entry of either lane is waiting with the flow and no
-       commit of the flow that read it as active is in C2 to C4.
+       commit of the flow that read it as active waits in C4 for its verdict.
+       Commits in C2 and C3 have already read the flow as draining, because
+       the load step takes a cycle.
    * - Scan
      - Looks at one slot of the range a cycle, from the base upward.
    * - Abort
