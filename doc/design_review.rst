@@ -32,15 +32,15 @@ changed in the design, and the test that covers it. A test named here is in
      - serious
      - The invalid flag is valid with ``tlast``, and the result memory keeps it
        with the result so a re-send repeats it.
-     - ``corner``
+     - ``corner``, ``loss_directed`` (re-send of an invalid result)
    * - Back-to-back merged passes on one slot touch a (slot, phase) pair eight
        cycles apart. A compensation write in the eighth cycle meets the next
        read in a 1R1W macro.
      - minor
      - Both recurrence loops close in at most seven cycles, and a completing
        pass issues at least six cycles after the previous pass on its slot.
-     - ``lockstep``; datapath checker assertion on reads of words with a write
-       in flight
+     - ``lockstep``, ``model_fold_gap``; the datapath checker's assertion that
+       no accumulator word is read while a write to it is in flight
    * - The ingress buffer was sized as 2 KiB per packet instead of 2 Kib.
      - minor
      - Four 256-byte packets per lane.
@@ -76,7 +76,7 @@ changed in the design, and the test that covers it. A test named here is in
      - minor
      - The result queue holds eight descriptors, counting passes still in the
        fold, and result packets follow each other without gaps.
-     - ``lockstep`` with two-worker flows
+     - ``lockstep_pairs`` (every flow with two workers)
    * - The plan gave two different waits for the completing pass.
      - minor
      - As the compensation loop case above.
@@ -113,3 +113,9 @@ changed in the design, and the test that covers it. A test named here is in
      - ``tuser.first`` marks the first beat of every packet, and the receiver
        restarts there.
      - ``reset_traffic``
+   * - The protocol models found that the hold of a completing pass behind a
+       send of its slot deadlocks if it counts a re-send of the slot's own
+       sequence, which waits for that very result.
+     - serious
+     - The hold counts only sends of another sequence number.
+     - ``model_resend_race``

@@ -279,6 +279,8 @@ class ina_tests;
     int unsigned budget;
     if (!$value$plusargs("contributions=%d", budget)) budget = 4000;
     for (int i = 2; i < 8; i++) groups[i] = 3 + $urandom % 46;
+    // Two-worker groups load the egress to 8/9 at line rate
+    if ($test$plusargs("two_workers")) foreach (groups[i]) groups[i] = 2;
     groups.shuffle();
     foreach (groups[i]) begin
       ina_flow_config settings = make_config(1 + $urandom % 4, groups[i], $urandom % 4 != 0);
@@ -288,6 +290,7 @@ class ina_tests;
     end
     run_generator(budget, "lockstep", 128, 0, 1);
     check_ready(1);
+    env.registers.check_counters();
   endtask
 
   task latency();
