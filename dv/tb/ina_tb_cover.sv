@@ -136,15 +136,10 @@ class ina_coverage extends ina_commit_listener;
 
   covergroup lane_pair_cg with function sample (int relation, int applied, bit complete_retransmit);
     relation_cp: coverpoint relation {
-      bins same_slot = {0};
-      bins same_flow = {1};
-      bins other_flow = {2};
+      bins same_slot = {0}; bins same_flow = {1}; bins other_flow = {2};
     }
     applied_cp: coverpoint applied {
-      bins none = {0};
-      bins lane0_only = {1};
-      bins lane1_only = {2};
-      bins both = {3};
+      bins none = {0}; bins lane0_only = {1}; bins lane1_only = {2}; bins both = {3};
     }
     complete_retransmit_cp: coverpoint complete_retransmit {bins seen = {1};}
     relation_applied: cross relation_cp, applied_cp;
@@ -152,9 +147,7 @@ class ina_coverage extends ina_commit_listener;
 
   covergroup merge_cg with function sample (int gap, bit completes);
     gap_cp: coverpoint gap {
-      bins same_cycle = {0};
-      bins back_to_back = {[1 : 4]};
-      bins within_frame = {[5 : 8]};
+      bins same_cycle = {0}; bins back_to_back = {[1 : 4]}; bins within_frame = {[5 : 8]};
     }
     completes_cp: coverpoint completes {bins partial = {0}; bins completing = {1};}
     gap_completes: cross gap_cp, completes_cp;
@@ -162,19 +155,13 @@ class ina_coverage extends ina_commit_listener;
 
   covergroup resend_cg with function sample (bit after_reuse, int port_state);
     generation_cp: coverpoint after_reuse {bins before_reuse = {0}; bins after_reuse = {1};}
-    port_cp: coverpoint port_state {
-      bins idle = {0};
-      bins streaming = {1};
-      bins stalled = {2};
-    }
+    port_cp: coverpoint port_state {bins idle = {0}; bins streaming = {1}; bins stalled = {2};}
     generation_port: cross generation_cp, port_cp;
   endgroup
 
   covergroup teardown_cg with function sample (int contributors, bit others_active, bit stalled);
     contributors_cp: coverpoint contributors {
-      bins one = {0};
-      bins several = {1};
-      bins all_but_one = {2};
+      bins one = {0}; bins several = {1}; bins all_but_one = {2};
     }
     others_cp: coverpoint others_active {bins alone = {0}; bins others_running = {1};}
     stalled_cp: coverpoint stalled {bins streamed = {0}; bins stalled = {1};}
@@ -230,19 +217,14 @@ class ina_coverage extends ina_commit_listener;
       bins subnormal = {VALUE_SUBNORMAL};
     }
     group_cp: coverpoint group {
-      bins group0 = {0};
-      bins group1 = {1};
-      bins group2 = {2};
-      bins group3 = {3};
+      bins group0 = {0}; bins group1 = {1}; bins group2 = {2}; bins group3 = {3};
     }
     value_group: cross value_cp, group_cp;
   endgroup
 
   covergroup packet_cg with function sample (result_kind_e kind, bit invalid, bit back_to_back);
     kind_cp: coverpoint kind {
-      bins result = {KIND_RESULT};
-      bins resend = {KIND_RESEND};
-      bins aborted = {KIND_ABORTED};
+      bins result = {KIND_RESULT}; bins resend = {KIND_RESEND}; bins aborted = {KIND_ABORTED};
     }
     invalid_cp: coverpoint invalid {bins clear = {0}; bins set = {1};}
     back_to_back_cp: coverpoint back_to_back {bins gap = {0}; bins no_gap = {1};}
@@ -259,18 +241,13 @@ class ina_coverage extends ina_commit_listener;
       bins w64 = {64};
     }
     group_cp: coverpoint group {
-      bins one = {1};
-      bins two = {2};
-      bins several = {[3 : 63]};
-      bins all = {64};
+      bins one = {1}; bins two = {2}; bins several = {[3 : 63]}; bins all = {64};
     }
   endgroup
 
   covergroup egress_stall_cg with function sample (result_kind_e kind, cover_stall_e where);
     kind_cp: coverpoint kind {
-      bins result = {KIND_RESULT};
-      bins resend = {KIND_RESEND};
-      bins aborted = {KIND_ABORTED};
+      bins result = {KIND_RESULT}; bins resend = {KIND_RESEND}; bins aborted = {KIND_ABORTED};
     }
     where_cp: coverpoint where {
       bins first_beat = {STALL_FIRST};
@@ -282,10 +259,7 @@ class ina_coverage extends ina_commit_listener;
 
   covergroup stall_length_cg with function sample (int unsigned length);
     length_cp: coverpoint length {
-      bins one = {1};
-      bins few = {[2 : 7]};
-      bins packet = {[8 : 63]};
-      bins long_stall = {[64 : $]};
+      bins one = {1}; bins few = {[2 : 7]}; bins packet = {[8 : 63]}; bins long_stall = {[64 : $]};
     }
   endgroup
 
@@ -314,9 +288,7 @@ class ina_coverage extends ina_commit_listener;
 
   covergroup interrupt_cg with function sample (int source);
     source_cp: coverpoint source {
-      bins op_done = {0};
-      bins op_error = {1};
-      bins teardown_done = {2};
+      bins op_done = {0}; bins op_error = {1}; bins teardown_done = {2};
     }
   endgroup
 
@@ -382,8 +354,8 @@ class ina_coverage extends ina_commit_listener;
       last_count[s] = 0;
     end
     pending_frame = null;
-    packet_open = 0;
-    stall_length = 0;
+    packet_open   = 0;
+    stall_length  = 0;
     foreach (lane_open[l]) begin
       lane_open[l] = 0;
       lane_held[l] = 0;
@@ -394,8 +366,8 @@ class ina_coverage extends ina_commit_listener;
     forever begin
       @(posedge result_port.clk);
       if (reset_port.rst_n !== 1'b1) begin
-        if (previous_reset_n) reset_cg.sample(lane_open[0] || lane_open[1], packet_open,
-                                              control_port.psel === 1'b1);
+        if (previous_reset_n)
+          reset_cg.sample(lane_open[0] || lane_open[1], packet_open, control_port.psel === 1'b1);
         previous_reset_n = 0;
         forget();
         continue;
@@ -518,8 +490,7 @@ class ina_coverage extends ina_commit_listener;
     if (control_port.pwrite === 1'b1 || error) return;
     if (address == REG_CMD_STATUS && !data[0] && data[5:4] != 0)
       command_cg.sample(int'(data[5:4]), int'(data[18:16]));
-    if (address == REG_INT_STATUS)
-      for (int b = 0; b < 3; b++) if (data[b]) interrupt_cg.sample(b);
+    if (address == REG_INT_STATUS) for (int b = 0; b < 3; b++) if (data[b]) interrupt_cg.sample(b);
     if (address >= REG_CNT_BASE && address < REG_CNT_BASE + 12'(4 * COUNTERS) && data != 0) begin
       int counter = int'(address - REG_CNT_BASE) / 4;
       counter_cg.sample(counter);
@@ -546,9 +517,9 @@ class ina_coverage extends ina_commit_listener;
       int applied = int'(applied_outcome(pending_outcome)) + 2 * int'(applied_outcome(outcome));
       if (pending_frame.flow == frame.flow) relation = 1;
       if (relation == 1 && pending_slot >= 0 && pending_slot == slot_index) relation = 0;
-      lane_pair_cg.sample(relation, applied,
-                          relation == 0 && pending_outcome == OUTCOME_COMPLETE &&
-                          outcome == OUTCOME_RETRANSMIT);
+      lane_pair_cg.sample(
+          relation, applied,
+          relation == 0 && pending_outcome == OUTCOME_COMPLETE && outcome == OUTCOME_RETRANSMIT);
       pending_frame = null;
     end
   endfunction
@@ -673,10 +644,10 @@ class ina_coverage extends ina_commit_listener;
         last_tag[slot_index] == slot.tag && last_count[slot_index] + 1 == slot.count &&
         frame.end_cycle - last_end[slot_index] <= FRAME_BEATS - 1)
       merge_cg.sample(int'(frame.end_cycle - last_end[slot_index]), outcome == OUTCOME_COMPLETE);
-    last_lane[slot_index] = frame.lane;
-    last_end[slot_index] = frame.end_cycle;
+    last_lane[slot_index]  = frame.lane;
+    last_end[slot_index]   = frame.end_cycle;
     last_count[slot_index] = slot.count;
-    last_tag[slot_index] = slot.tag;
+    last_tag[slot_index]   = slot.tag;
   endfunction
 
   function void note_inputs(ina_frame frame, bit first);

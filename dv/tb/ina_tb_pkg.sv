@@ -29,6 +29,8 @@ package ina_tb_pkg;
   `include "ina_tb_tests_ctrl.sv"
   `include "ina_tb_tests.sv"
   `include "ina_tb_tests_loss.sv"
+  `include "ina_tb_tests_cover.sv"
+  `include "ina_tb_tests_models.sv"
   `include "ina_tb_tests_control.sv"
 
 endpackage

@@ -19,6 +19,15 @@ class ina_test_suite extends ina_tests;
         ina_loss_tests loss_tests = new(env);
         loss_tests.run_loss(name);
       end
+      "cover_rows", "cover_wrap", "cover_values", "cover_egress", "cover_release": begin
+        ina_cover_tests cover_tests = new(env);
+        cover_tests.run_cover(name);
+      end
+      "model_resend_race", "model_resend_tag", "model_forward", "model_fold_gap", "model_queue_hold",
+          "model_order", "model_stale_done", "model_resend_active", "model_drops", "model_wrap": begin
+        ina_model_tests model_tests = new(env);
+        model_tests.run_model(name);
+      end
       default: super.dispatch(name, found);
     endcase
   endtask
