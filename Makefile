@@ -9,7 +9,7 @@ RTL_F := rtl/ina.f
 SIM_F := rtl/ina_sim.f
 TOP := ina_top
 
-.PHONY: all lint test test-unit test-top elab model synth clean
+.PHONY: all lint test test-unit test-top elab coverage model formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -27,18 +27,33 @@ test-unit:
 
 test-top:
 	dv/run_tests.sh dv/tests/top.list $(BUILD)/top
-	python3 dv/scripts/exact_check.py $(BUILD)/illcond.dump
+	python3 dv/scripts/exact_check.py $(BUILD)/top/illcond.dump
 
 elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	cat $(BUILD)/elab/elab.log
 
+coverage:
+	dv/coverage/run.sh $(BUILD)/coverage dv/tests/top.list
+
 model:
 	formal/murphi/run_models.sh $(BUILD)/murphi
 
+formal:
+	formal/sby/run_proofs.sh $(BUILD)/formal
+
+mutants:
+	BUILD=$(BUILD) dv/mutants/run.sh
+
 synth:
 	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/ina_top.sdc $(BUILD)/synth
+
+# Layout unit by unit, outside CI. Sizes and floorplans are in syn/config.mk.
+PNR_UNITS ?= ina_fp32_add ina_fp32_twosum ina_ctrl ina_sched ina_ingress ina_commit ina_egress
+
+pnr:
+	$(PNR_CMD) $(BUILD)/pnr $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,7 @@
 # Usage: run_tests.sh LIST BUILD_DIR
 # SIM_MODE=sim runs each test in the simulator given by SIM_CMD, SIM_TOP and
 # SIM_SEED; SIM_MODE=verilator builds the testbench once and runs the binary.
+# @BUILD@ in a test's arguments stands for BUILD_DIR.
 set -u
 list=$1
 build=$2
@@ -26,6 +27,7 @@ fail=0
 known=0
 while read -r name args; do
   case "$name" in ''|'#'*) continue ;; esac
+  args=${args//@BUILD@/$build}
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
   log="$build/$name.log"
   start=$(date +%s)

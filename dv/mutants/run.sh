@@ -41,6 +41,7 @@ if [ "${1:-}" = --one ]; then
         echo unknown-test
         return
       }
+      args=${args//@BUILD@/.}
       seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
       args="-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c $SIM_TOP tb $SIM_SEED ${seed:-1} $args"
     fi
