@@ -356,6 +356,7 @@ class ina_coverage extends ina_commit_listener;
     pending_frame = null;
     packet_open   = 0;
     stall_length  = 0;
+    foreach (packet_stalled[k]) packet_stalled[k] = 0;
     foreach (lane_open[l]) begin
       lane_open[l] = 0;
       lane_held[l] = 0;

@@ -1,0 +1,271 @@
+Elgon-INA verification
+======================
+
+The block is verified at its ports by one class-based testbench (``dv/tb/``).
+Drivers put contribution frames on the two lanes, hold the result port's
+``tready`` and run APB transfers. A port monitor sees every ``tlast``
+handshake in commit order (lane 0 first in a tie) and hands the frame to the
+reference model, which classifies it with the rules of the interface
+specification, keeps the flow and slot tables and replays the summation order
+with the host's binary32 arithmetic through DPI-C. The scoreboard compares
+every result packet, bit for bit, with the packet that the model expects, and
+the register layer checks every counter against the model. The model and the
+tests were written from the interface specification alone. The bound checker
+modules of the RTL run in every test with their assertions on.
+
+Tests are named in ``dv/tests/top.list`` and run with a fixed seed each. The
+same testbench runs in the team's simulator (``make test``) and in Verilator,
+which measures coverage (``make coverage``).
+
+Test plan
+---------
+
+Every feature and corner case of the requirements is listed below with the
+tests that check it and the cover point that shows the stimulus happened. A
+cover point is written as covergroup.coverpoint (or cross), and its bins are
+listed in the next section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or case
+     - Tests
+     - Cover point
+   * - Lockstep allreduce at line rate on eight flows of 2 to 64 workers,
+       no lane ``tready`` deassertion over 20,000 contributions
+     - ``lockstep``, ``lockstep_two``, ``lockstep_pairs`` (every flow of two
+       workers)
+     - ``flow_shape_cg.window_cp``, ``flow_shape_cg.group_cp``
+   * - Latency from the completing ``tlast`` to the first result beat,
+       unloaded and with both lanes saturated, and the two-worker burst
+     - ``latency``, ``burst``
+     - ``packet_cg.back_to_back_cp``
+   * - Ill-conditioned sums over 60 binades, checked against exact rational
+       sums
+     - ``illcond`` (with the exact-sum script)
+     - ``value_cg.value_cp``
+   * - Summation order: commit order, phase rotation and fold tree
+     - ``order``, ``corner``, ``model_order``
+     - ``merge_cg.gap_completes``
+   * - Classification of every commit by slot state (new, duplicate,
+       retransmit, stale, too new, before and after slot reuse)
+     - ``drops``, ``cover_rows``, ``loss_directed``, ``model_drops``,
+       ``model_stale_done``
+     - ``classification_cg.row_cp``, ``classification_cg.lane_cp``
+   * - Both lanes end a frame in the same cycle, lane 0 commits first
+     - ``corner``, ``cover_rows``, ``loss_collide``, ``model_forward``
+     - ``lane_pair_cg.relation_applied``,
+       ``lane_pair_cg.complete_retransmit_cp``
+   * - Merged passes of two contributions of one slot
+     - ``lockstep``, ``corner``, ``model_fold_gap``
+     - ``merge_cg.gap_completes``
+   * - Retransmit after completion, answered with a unicast re-send, before
+       and after the slot is reused
+     - ``drops``, ``corner``, ``cover_egress``, ``loss_random``,
+       ``model_resend_active``, ``model_resend_race``, ``model_resend_tag``
+     - ``resend_cg.generation_port``,
+       ``classification_cg.row_cp`` (``done_retransmit``,
+       ``active_retransmit``)
+   * - A retransmit that finds the re-send queue full is dropped and counted
+     - ``storm``, ``loss_storm``
+     - ``drop_cg.reason_cp`` (``resend_full``)
+   * - A bad frame that would have completed the mask
+     - ``drops``, ``loss``
+     - ``bad_frame_cg.would_cp``
+   * - Bad and malformed frames leave no trace
+     - ``drops``, ``loss``, ``cover_rows``
+     - ``frame_error_cg.kind_cp``
+   * - Every drop reason, and its counter
+     - ``drops``, ``loss``, ``storm``, ``cover_rows``
+     - ``drop_cg.reason_cp``, ``counter_cg.counter_cp``
+   * - Sequence wrap at 2^24 inside a window, at reuse, for re-sends and for
+       stale and too-new frames
+     - ``lockstep``, ``cover_wrap``, ``loss_directed``, ``model_wrap``
+     - ``wrap_cg.kind_cp``
+   * - Signed-zero sums: all ``-0`` gives ``-0``, mixed zeros give ``+0``
+     - ``corner``, ``cover_values``
+     - ``value_cg.value_group`` (``neg_zero``, ``mixed_zero``)
+   * - inf minus inf and NaN inputs in each element group, invalid flag on
+       results, re-sends and aborted results
+     - ``corner``, ``cover_values``
+     - ``value_cg.value_group``, ``packet_cg.kind_invalid``
+   * - Overflow of a partial sum stays infinite, subnormal sums
+     - ``corner``
+     - ``value_cg.value_group`` (``overflow``, ``subnormal``)
+   * - Teardown of half-full slots while other flows run, and alone
+     - ``teardown``, ``teardown_traffic``, ``cover_values``
+     - ``teardown_cg.contributors_others``
+   * - Teardown against queued re-sends, a stalled port and a setup of the
+       freed range
+     - ``teardown_resend``, ``teardown_stalled``, ``setup_draining``,
+       ``registers``
+     - ``teardown_cg.stalled_cp``
+   * - A command that completes in the cycle in which a teardown finishes
+     - ``cover_release``
+     - ``interrupt_cg.source_cp``
+   * - Late packets of an old job after a flow is set up again
+     - ``stale_job``
+     - ``classification_cg.row_cp`` (``fresh_stale``)
+   * - Backpressure on the result port on every beat and packet kind
+     - ``backpressure``, ``cover_egress``, ``model_queue_hold``
+     - ``egress_stall_cg.kind_where``, ``stall_length_cg.length_cp``
+   * - Lane ``tready`` low only when every buffer entry is full
+     - ``backpressure``, ``model_queue_hold``
+     - ``lane_hold_cg.lane_cp``
+   * - Setup checks in their order, command refusals, interrupts
+     - ``registers``, ``regs``
+     - ``command_cg.status_cp``, ``interrupt_cg.source_cp``
+   * - APB access rules and transfer errors
+     - ``registers``, ``regs``
+     - ``apb_cg.write_error``
+   * - Reset in mid-traffic, with every port quiet, and an access in the first
+       cycle after it
+     - ``reset``, ``reset_traffic``, ``cover_wrap``
+     - ``reset_cg.lane_cp``, ``reset_cg.packet_cp``, ``reset_cg.apb_cp``
+   * - Loss and retransmission on both lanes: every contribution applied
+       once, every worker gets every result, no slot reused early
+     - ``loss``, ``loss_random``, ``loss_random_two``, ``loss_directed``
+     - ``classification_cg.row_cp``
+
+Cover points
+------------
+
+The covergroups are in ``dv/tb/ina_tb_cover.sv``. They are sampled from the
+ports: commits at their ``tlast`` handshake with the model's verdict and the
+slot state before it, result packets as the monitor assembles them from the
+result port, and APB transfers when they complete. A merge cannot be seen at
+the ports, so ``merge_cg`` records its opportunity, two consecutive
+contributions of one slot generation from different lanes ending at most eight
+cycles apart. An element group is 16 elements (result beats 2 *g* and
+2 *g* + 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Covergroup
+     - Bins
+   * - ``classification_cg``
+     - One bin for each row of the classification table, split by the slot
+       state that decided it (fresh, active, active with the previous result
+       held, done, reused), and the four drops made before the slot is read.
+       Lane 0 and lane 1.
+   * - ``lane_pair_cg``
+     - Frames ending on both lanes in one cycle: same slot, same flow or
+       other flows, crossed with which of the two were applied. A completing
+       contribution on lane 0 with a retransmit of its slot on lane 1.
+   * - ``merge_cg``
+     - Gap between the two contributions (same cycle, 1 to 4, 5 to 8 cycles)
+       crossed with whether the second completes the slot.
+   * - ``resend_cg``
+     - Retransmit before or after slot reuse, crossed with the result port
+       idle, streaming or stalled at its commit.
+   * - ``teardown_cg``
+     - Aborted results with one contributor, several, or all but one,
+       crossed with whether other flows are active. Aborted results that were
+       stalled on the port.
+   * - ``drop_cg``, ``frame_error_cg``, ``bad_frame_cg``
+     - Every drop reason (the re-send queue overflow from its counter). Short,
+       long, flow out of range, rank out of range, bad and malformed. A bad
+       frame that would have added a rank or completed the mask.
+   * - ``wrap_cg``
+     - Fresh slot, reuse, retransmit, stale and too new where serial and
+       numeric order differ. Results of sequence 2^24 - 1 and 0.
+   * - ``value_cg``
+     - Result element ``-0``, ``+0`` from mixed zeros, NaN from inf minus
+       inf, NaN from a NaN input, infinity from finite inputs, subnormal,
+       crossed with the four element groups.
+   * - ``packet_cg``, ``flow_shape_cg``
+     - Result, re-send and aborted result with and without the invalid flag.
+       Packets that start right after the previous one. Windows 2 to 64 and
+       groups of one, two, several and 64 ranks with results.
+   * - ``egress_stall_cg``, ``stall_length_cg``, ``lane_hold_cg``
+     - Result port stalls on the first, an inner and the last beat of each
+       packet kind, and their length (1, 2 to 7, 8 to 63, 64 or more
+       cycles). Lane ``tready`` held low under a valid beat on each lane.
+   * - ``command_cg``, ``apb_cg``, ``interrupt_cg``, ``counter_cg``
+     - Setup and teardown, every status code. Reads and writes with and
+       without ``pslverr``. Each interrupt source. Each counter read non-zero.
+   * - ``reset_cg``
+     - Reset asserted with a lane mid-frame or quiet, a result packet open or
+       not, and an APB transfer in flight or not.
+
+Coverage
+--------
+
+``make coverage`` builds the testbench once with Verilator's line, branch
+and covergroup coverage, runs every test of the list with that binary, merges
+the data and writes the results to ``build/coverage/``: ``summary.txt`` per
+RTL unit and file, ``annotated/`` with the count of every point next to its
+source line, ``cover_points.txt`` per covergroup and ``cover_holes.txt``.
+Only passing tests count. Line and branch figures cover the RTL under
+``rtl/`` without the bound checkers and the macro model. The target fails
+unless lines and branches each reach 90%, every cover point bin is hit and
+every test passes.
+
+A point is excluded only when no stimulus can reach it by design, and
+``dv/coverage/exclusions.txt`` gives the reason for each. Those are the
+defensive defaults of case statements that list every state, and the free
+slot case of the classification, which an active flow never reads because
+setup makes its whole range fresh and slots are freed only after the flow has
+drained. The run fails when an exclusion no longer matches its source line.
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make coverage`` on the 42 tests of
+the list, all of which passed. Verilator counts a line point for each block
+of statements and each case item, and a branch point for each arm of an
+``if`` and of a conditional operator in procedural code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Line points
+     - Branch points
+   * - commit
+     - 100.0% (134/134)
+     - 100.0% (120/120)
+   * - common
+     - 100.0% (3/3)
+     - 100.0% (6/6)
+   * - ctrl
+     - 98.9% (87/88)
+     - 100.0% (48/48)
+   * - datapath
+     - 100.0% (34/34)
+     - 100.0% (82/82)
+   * - egress
+     - 100.0% (60/60)
+     - 100.0% (78/78)
+   * - fp
+     - 100.0% (56/56)
+     - 100.0% (76/76)
+   * - ingress
+     - 100.0% (46/46)
+     - 100.0% (58/58)
+   * - sched
+     - 100.0% (23/23)
+     - 100.0% (20/20)
+   * - all RTL
+     - 99.8% (443/444)
+     - 100.0% (488/488)
+
+Six points are excluded: the free slot case and the default of the slot state
+case in the classification, and the defaults of the teardown walk, of the two
+register select cases in the control unit and of the ingress entry state.
+
+The one line point that is missed is the saturation of an event counter at
+0xFFFFFFFF, which takes 2^32 events of one kind and no register can preload a
+counter. It stays in the figures because the design can reach it, and it
+leaves the counter file at 90.0% of its lines. Every other RTL file is at
+100%. All 215 bins of the 20 covergroups were hit.
+
+The branch where a setup or teardown command is checked in the cycle in
+which a teardown releases its range was missed by every other test. The
+``cover_release`` test sweeps a refused command across the cycles around the
+release to reach it, and checks that both interrupts are set as the interface
+specification requires (section Concurrent events).
