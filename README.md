@@ -81,7 +81,7 @@ arithmetic.
 The test command, which `.ci/run` calls, is
 
 ```
-make lint elab test
+make lint elab test formal mutants coverage
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design with its bound
@@ -90,21 +90,68 @@ combinational loops, undriven and multiply driven nets. `make test` runs the
 unit testbench of the fp32 cores and every top-level test of
 `dv/tests/top.list` in the simulator, then checks the ill-conditioned test's
 results against exact rational sums. `make test SIM_MODE=verilator` runs the
-same tests in Verilator. `make model` runs the Murphi protocol models (outside
-CI), and `make synth` synthesizes the full design for ASAP7 at 400 MHz.
+same tests in Verilator. `make formal` runs the SymbiYosys proofs,
+`make mutants` the mutant table and `make coverage` measures line, branch and
+cover-point coverage in Verilator. Outside CI, `make model` runs the Murphi
+protocol models, `make synth` synthesizes the full design for ASAP7 at
+400 MHz, and `make pnr` takes the units through layout.
 
 ## Measured results
 
-Each figure names the make target and test that measured it, in the simulator
-at 400 MHz (2.5 ns cycles).
+Simulation figures come from `make test` in the simulator at 400 MHz (2.5 ns
+cycles), each from the named test of `dv/tests/top.list`. Limits in
+parentheses are the requirements' figures.
 
-| Requirement | Figure | Measured | Target |
-|---|---|---|---|
-| Lockstep allreduce at line rate: eight flows, groups of 2 to 64, both lanes at 100% | ingress `tready` low over 20,000 contributions | 0 cycles, every result bit-exact | `make test`, `lockstep` |
-| Latency, unloaded, `tlast` to first result beat | maximum over 40 results | 37 cycles (80) | `make test`, `latency` |
-| Latency, both lanes saturated | maximum over 272 results | 48 cycles (128) | `make test`, `latency` |
-| Latency, two-worker slots completing back to back on both lanes | maximum over 256 results | 125 cycles (reported, no limit) | `make test`, `burst` |
-| Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | correctly rounded / within 2 ulp | 99.96% / 100% (largest error 1 ulp) of 32,000 elements | `make test`, `illcond` |
-| Loss and retransmission on both lanes | contributions applied once, every worker served | all, in every seed run | `make test`, `loss_random` |
+| Use case | Measured | Test |
+|---|---|---|
+| Lockstep allreduce, eight flows with groups of 2 to 64, both lanes at 100%, 20,000 contributions | `tready` never low in 89,993 cycles, every result bit-exact | `lockstep` |
+| The same with every flow at two workers (egress loaded to 8/9) | `tready` never low, latency at most 117 cycles | `lockstep_pairs` |
+| Latency, unloaded, `tlast` to the first result beat | 37 cycles for every result (80) | `latency` |
+| Latency, both lanes saturated | at most 54 cycles over 528 results (128) | `latency` |
+| Latency, both lanes completing two-worker slots back to back | at most 125 cycles, with lane backpressure (reported only) | `burst` |
+| Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99.98% of 33,280 elements correctly rounded, the rest 1 ulp off (99%, 2 ulp) | `illcond` and `dv/scripts/exact_check.py` |
+| Loss and duplicates on both lanes, lost multicasts | every contribution applied once, every worker served, no early slot reuse | `loss_random`, `loss_random_two` |
+
+`make synth` synthesizes the full design for ASAP7 at the slow corner and
+400 MHz: 644,749 cells, 119,386 registers and 288 `fakeregfile_128x64`
+macros, 169,385 um2, with 180 ps of worst setup slack in the netlist timing
+(ideal clocks, before placement). The worst path runs from `paddr` to the APB
+read data register, and the worst register-to-register path (258 ps) is the
+exact add of a TwoSum node.
+
+`make coverage` measures 99.8% of the RTL's lines and 100% of its branches
+over the whole test list in Verilator, with six exclusions of unreachable
+defensive defaults, each with its reason in `dv/coverage/exclusions.txt`, and
+hits all 215 bins of the test plan's cover points (see the verification
+document).
+
+`make formal` proves the slot and window logic at two flows and four slots
+(seven jobs, unbounded). `make mutants` kills 29 of the 30 deliberate test
+bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
+`dv/mutants/followup.tsv`. `make model` checks the two protocol models
+(see the protocol models document).
 
 ## Known issues
+
+- Layout: `make pnr` takes the units one at a time through the router. So far
+  only the fp32 adder has passed every check; the other units have not yet
+  closed, and the datapath (457,000 cells) has no reduced size to lay out.
+- Timing has been measured after synthesis only, with ideal clocks and before
+  placement, so the 180 ps of slack is not yet a sign-off figure.
+- Lane `tready` is a flop gated by the synchronized reset, so that the lane is
+  ready in the first cycle out of reset. After clock-tree synthesis the reset
+  tree's delay lands on the `tready` output path.
+- The counters' saturation at 2^32 - 1 is not reached in simulation, because
+  there is no way to preset a counter.
+- Mutant m13 is waived: it changes the reset value of a register that is read
+  only under a valid bit that resets low. No proof from reset was written.
+- The walker's one-cycle wait for a verdict in C4 during teardown is reached
+  only by a unit-level scratch test, not by a top-level test.
+- The fp32 adder and TwoSum repeat their helper functions, and the
+  shift-then-fill queue is written three times (egress send queue, egress
+  output queue, ingress head queue).
+- Verilator takes 7 to 12 minutes to build the testbench, so `make test` runs
+  in the simulator and Verilator runs the list in `make coverage`.
+- A flow number set up again with its old start sequence can take a delayed
+  packet of the old job as new. The interface specification forbids that start
+  sequence, and the block cannot detect it.
