@@ -133,6 +133,13 @@ bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
 
 ## Known issues
 
+- `lockstep_pairs` (every flow with two workers, which loads the egress to 8/9)
+  fails in Verilator: with that simulator's random stream, lane `tready` falls
+  in 5 and 10 of 18,003 cycles. It passes in the simulator that `make test`
+  uses. The requirement's zero-deassertion figure is for the mixed groups of
+  `lockstep`, which passes in both, but the design review expected none here
+  either. It is listed in `dv/tests/known_failing.list`.
+
 - Layout: `make pnr` takes the units one at a time through the router. So far
   only the fp32 adder has passed every check; the other units have not yet
   closed, and the datapath (457,000 cells) has no reduced size to lay out.
