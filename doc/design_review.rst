@@ -76,7 +76,9 @@ changed in the design, and the test that covers it. A test named here is in
      - minor
      - The result queue holds eight descriptors, counting passes still in the
        fold, and result packets follow each other without gaps.
-     - ``lockstep_pairs`` (every flow with two workers)
+     - ``lockstep_pairs`` (every flow with two workers), which passes in the
+       simulator and fails in Verilator with a few cycles of ``tready`` low,
+       listed as a known issue
    * - The plan gave two different waits for the completing pass.
      - minor
      - As the compensation loop case above.
