@@ -17,6 +17,10 @@ ELAB_CMD = gatesyn lint --top ina_top --rules chip --no-latches \
 # top, file list, constraints and the build folder.
 SYNTH_CMD ?= tools/synth.sh
 
+# Synthesis, layout under the stock flow and equivalence check of each unit.
+# Arguments: the build folder and the units.
+PNR_CMD ?= tools/pnr.sh
+
 .PHONY: check-tools
 check-tools:
 	@for tool in poppy gatesyn; do \
