@@ -9,13 +9,12 @@ export PLATFORM = asap7
 # Sources, for a run of the flow's own synthesis. A run from a netlist names it
 # in SYNTH_NETLIST_FILES instead.
 RTL_LIST ?= $(PROJECT_DIR)/rtl/ina.f
-export VERILOG_FILES ?= $(addprefix $(PROJECT_DIR)/,$(filter-out -% +%,$(shell sed -e 's|//.*||' $(RTL_LIST))))
+export VERILOG_FILES := $(addprefix $(PROJECT_DIR)/,$(filter-out -% +%,$(shell sed -e 's|//.*||' $(RTL_LIST))))
 export SDC_FILE = $(SYN_DIR)/ina_top.sdc
 
 # Register file macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO = 2 2
 
 # The macros have no GDS of their own
 export GDS_ALLOW_EMPTY = fake.*
@@ -27,12 +26,52 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
-
 # Reset recovery and removal are timed from clock tree synthesis on, once
 # placement has buffered the reset net.
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
 
-export NUM_CORES ?= $(shell nproc)
+# Slack of each corner and a last design rule check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
+
+# Pins on every other track at least
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -corner_avoidance 1
+
+export PLACE_DENSITY ?= 0.60
+NUM_CORES ?= $(shell nproc)
+export NUM_CORES := $(NUM_CORES)
+
+# Floorplans of the units
+# The whole top is too large for one run, so each unit is laid out as its own
+# top. A die edge in micrometres is set where the pins need more edge than
+# the cells need area. The commit unit is built with 16 flows and 32 slots.
+ifeq ($(DESIGN_NAME),ina_fp32_add)
+  DIE_EDGE = 24
+else ifeq ($(DESIGN_NAME),ina_fp32_twosum)
+  DIE_EDGE = 32
+else ifeq ($(DESIGN_NAME),ina_ctrl)
+  DIE_EDGE = 48
+else ifeq ($(DESIGN_NAME),ina_sched)
+  DIE_EDGE = 48
+else ifeq ($(DESIGN_NAME),ina_ingress)
+  DIE_EDGE = 120
+else ifeq ($(DESIGN_NAME),ina_egress)
+  DIE_EDGE = 200
+else ifeq ($(DESIGN_NAME),ina_phase_update)
+  DIE_EDGE = 40
+else ifeq ($(DESIGN_NAME),ina_fold)
+  DIE_EDGE = 80
+else ifeq ($(DESIGN_NAME),ina_commit)
+  export VERILOG_TOP_PARAMS = NUM_FLOWS 16 NUM_SLOTS 32
+  DIE_EDGE = 100
+endif
+
+ifdef DIE_EDGE
+  CORE_EDGE := $(shell expr $(DIE_EDGE) - 1)
+  export DIE_AREA = 0 0 $(DIE_EDGE) $(DIE_EDGE)
+  export CORE_AREA = 1 1 $(CORE_EDGE) $(CORE_EDGE)
+else
+  export CORE_UTILIZATION ?= 40
+endif
+
+# Macros sit with their pin edge away from the next column
+export MACRO_PLACE_HALO ?= 2 2

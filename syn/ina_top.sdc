@@ -12,16 +12,18 @@ set port_load 2.0
 # Clock
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Data ports
+# Ports
+# The reset port gets delays too, so that no port is left unconstrained, but
+# its paths are cut below.
 set reset_port [get_ports rst_n]
-set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
+set inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_input_delay -max $input_delay_max -clock clk $inputs
+set_input_delay -min $input_delay_min -clock clk $inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load $port_load [all_outputs]
 
 # Reset
@@ -34,4 +36,7 @@ set_false_path -from $reset_port
 # placement builds its buffer tree, so its recovery and removal checks would
 # only measure that missing tree. We cut them here and the layout restores
 # them after placement (syn/reset_timing.tcl).
-set_false_path -to [all_registers -async_pins]
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
+}
