@@ -70,7 +70,7 @@ arithmetic.
 |---|---|
 | `rtl/` | SystemVerilog RTL, one folder per unit, file lists `ina.f` (design) and `ina_sim.f` (macro model and bound checkers) |
 | `dv/` | testbench, reference model, tests (`dv/tests/top.list`), unit testbench of the fp32 cores, the exact-sum checker |
-| `doc/` | interface specification, microarchitecture, design review |
+| `doc/` | interface specification with the register map, microarchitecture, design review, protocol models, verification plan |
 | `formal/` | protocol models and proofs |
 | `syn/` | timing constraints and the layout configuration |
 | `sw/include/` | register header |
@@ -105,7 +105,7 @@ parentheses are the requirements' figures.
 | Use case | Measured | Test |
 |---|---|---|
 | Lockstep allreduce, eight flows with groups of 2 to 64, both lanes at 100%, 20,000 contributions | `tready` never low in 89,993 cycles, every result bit-exact | `lockstep` |
-| The same with every flow at two workers (egress loaded to 8/9) | `tready` never low, latency at most 117 cycles | `lockstep_pairs` |
+| The same with every flow at two workers (egress loaded to 8/9) | `tready` never low in the simulator (see the known issues for Verilator), latency at most 117 cycles | `lockstep_pairs` |
 | Latency, unloaded, `tlast` to the first result beat | 37 cycles for every result (80) | `latency` |
 | Latency, both lanes saturated | at most 54 cycles over 528 results (128) | `latency` |
 | Latency, both lanes completing two-worker slots back to back | at most 125 cycles, with lane backpressure (reported only) | `burst` |
@@ -139,7 +139,6 @@ bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
   uses. The requirement's zero-deassertion figure is for the mixed groups of
   `lockstep`, which passes in both, but the design review expected none here
   either. It is listed in `dv/tests/known_failing.list`.
-
 - Layout: `make pnr` takes the units one at a time through the router. So far
   only the fp32 adder has passed every check; the other units have not yet
   closed, and the datapath (457,000 cells) has no reduced size to lay out.
@@ -152,8 +151,9 @@ bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
   there is no way to preset a counter.
 - Mutant m13 is waived: it changes the reset value of a register that is read
   only under a valid bit that resets low. No proof from reset was written.
-- The walker's one-cycle wait for a verdict in C4 during teardown is reached
-  only by a unit-level scratch test, not by a top-level test.
+- The teardown walker's one-cycle wait for a verdict in C4 is reached by no
+  test in the repository. A scratch test of the commit unit alone showed that
+  it is needed.
 - The fp32 adder and TwoSum repeat their helper functions, and the
   shift-then-fill queue is written three times (egress send queue, egress
   output queue, ingress head queue).
