@@ -214,10 +214,15 @@ drained. The run fails when an exclusion no longer matches its source line.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` on the 42 tests of
-the list, all of which passed. Verilator counts a line point for each block
-of statements and each case item, and a branch point for each arm of an
-``if`` and of a conditional operator in procedural code.
+The figures below were measured with ``make coverage`` on the 43 tests of
+the list, of which 42 passed. ``lockstep_pairs`` passes in the simulator but
+failed in Verilator, whose random stream gives it other traffic, with lane
+``tready`` low in 5 cycles on lane 0 and 10 on lane 1 out of 18,003. Its
+coverage is not counted, and the target reports it as a known failure.
+
+Verilator counts a line point for each block of statements and each case
+item, and a branch point for each arm of an ``if`` and of a conditional
+operator in procedural code.
 
 .. list-table::
    :header-rows: 1
