@@ -139,9 +139,13 @@ bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
   uses. The requirement's zero-deassertion figure is for the mixed groups of
   `lockstep`, which passes in both, but the design review expected none here
   either. It is listed in `dv/tests/known_failing.list`.
-- Layout: `make pnr` takes the units one at a time through the router. So far
-  only the fp32 adder has passed every check; the other units have not yet
-  closed, and the datapath (457,000 cells) has no reduced size to lay out.
+- Layout: `make pnr` lays the units out one at a time. The fp32 adder, the
+  TwoSum node, the control unit and an ingress lane pass every check (every
+  net routed, no router DRC violation, setup and hold met at both corners,
+  routed netlist proved equal to the RTL). The scheduler misses setup at the
+  slow corner by 31 ps, the egress and the commit unit (built with 16 flows
+  and 32 slots) have not yet finished a run, and the datapath (457,000 cells)
+  has no reduced size to lay out.
 - Timing has been measured after synthesis only, with ideal clocks and before
   placement, so the 180 ps of slack is not yet a sign-off figure.
 - Lane `tready` is a flop gated by the synchronized reset, so that the lane is
