@@ -14,7 +14,7 @@ project_dir=$(dirname "$tools_dir")
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 config=$project_dir/syn/config.mk
 
-for tool in gatesyn laypnr eqcheck make; do
+for tool in gatesyn laypnr openroad eqcheck make; do
   command -v $tool >/dev/null || { echo "pnr: $tool is not installed" >&2; exit 1; }
 done
 [ -f "$flow_home/Makefile" ] || { echo "pnr: no flow Makefile in $flow_home" >&2; exit 1; }
@@ -37,10 +37,10 @@ flow() {
 }
 
 # laypnr's detailed router leaves hundreds of spacing faults at the pins of
-# each fakeregfile macro, where OpenROAD's router leaves none on the same
-# global route and laypnr's own check_drc agrees with it. Units with macros are
-# therefore routed in detail by OpenROAD, and every other step stays with
-# laypnr. The two databases differ, so the layout crosses as DEF.
+# each fakeregfile macro, and OpenROAD's router routes the same global route
+# clean. Units with macros are therefore routed in detail by OpenROAD, and
+# every other step stays with laypnr. The two databases differ, so the layout
+# crosses as DEF.
 layout_with_macros() {
   local results=$work/results/asap7/$unit/base
   local logs=$work/logs/asap7/$unit/base
@@ -59,11 +59,16 @@ layout_with_macros() {
   tail -40 "$logs/5_2_route.log"
   [ $route_status -eq 0 ] || return 1
 
+  # OpenROAD counts a macro pin into the area of the wire that lands on it, and
+  # laypnr does not, so a few short landings fail the minimum area of M4 in
+  # laypnr's check. finish_route mends them.
   {
     echo 'foreach lef [concat $::env(TECH_LEF) $::env(SC_LEF) $::env(ADDITIONAL_LEFS)] {'
     echo '  read_lef $lef'
     echo '}'
     echo "read_def $results/5_2_route.def"
+    echo "drt::check_drc -output_file $work/reports/asap7/$unit/base/5_import_drc.rpt"
+    echo 'puts "finish_route: [finish_route] violations left"'
     echo "write_db $results/5_2_route.odb"
   } > "$work/def_import.tcl"
   flow "${keep[@]}" --eval="unit-import: ; laypnr -exit $work/def_import.tcl" unit-import \

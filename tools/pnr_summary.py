@@ -130,7 +130,7 @@ def main():
     values = [unit, show(cells), show(macros), show(die),
               show(wc[0] if wc else None), show(wc[1] if wc else None),
               show(bc[0] if bc else None), show(bc[1] if bc else None),
-              show(hold), show(unrouted), show(drc), show(check), show(eq), f"{minutes:.0f}",
+              show(hold), show(unrouted), show(drc), show(check), show(eq), f"{minutes:.1f}",
               "pass" if closed else "FAIL"]
     lines = []
     if not summary.exists():
