@@ -42,8 +42,10 @@ export NUM_CORES := $(NUM_CORES)
 
 # Floorplans of the units
 # The whole top is too large for one run, so each unit is laid out as its own
-# top. A die edge in micrometres is set where the pins need more edge than
-# the cells need area. The commit unit is built with 16 flows and 32 slots.
+# top on a square die. The edge, in micrometres, gives the cells 30 to 40%
+# of the core, or less where the ports need a longer edge (the scheduler has
+# 904 pins for 1,300 cells). The commit unit is built with 16 flows and 32
+# slots, the datapath as its phase update and fold units.
 ifeq ($(DESIGN_NAME),ina_fp32_add)
   DIE_EDGE = 24
 else ifeq ($(DESIGN_NAME),ina_fp32_twosum)
@@ -73,5 +75,5 @@ else
   export CORE_UTILIZATION ?= 40
 endif
 
-# Macros sit with their pin edge away from the next column
+# Halo of the register file macros
 export MACRO_PLACE_HALO ?= 2 2
