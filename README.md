@@ -139,13 +139,17 @@ bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
   uses. The requirement's zero-deassertion figure is for the mixed groups of
   `lockstep`, which passes in both, but the design review expected none here
   either. It is listed in `dv/tests/known_failing.list`.
-- Layout: `make pnr` lays the units out one at a time. The fp32 adder, the
-  TwoSum node, the control unit and an ingress lane pass every check (every
-  net routed, no router DRC violation, setup and hold met at both corners,
-  routed netlist proved equal to the RTL). The scheduler misses setup at the
-  slow corner by 31 ps, the egress and the commit unit (built with 16 flows
-  and 32 slots) have not yet finished a run, and the datapath (457,000 cells)
-  has no reduced size to lay out.
+- Layout: `make pnr` lays the units out one at a time from one config and
+  one SDC (see `syn/README.rst`). The commit unit is built with 16 flows and
+  32 slots, and the datapath only as its `ina_phase_update` and `ina_fold`
+  sub-units, because it has no size parameter. Eight of the nine units pass
+  every check (every net routed, no DRC violation, setup and hold met at both
+  corners, routed netlist proved equal to the RTL). The scheduler misses setup
+  at the slow corner by 31 ps on a path from its head inputs to its result
+  descriptor output, which its unit-level port budgets leave 500 ps for. The
+  accumulator store is not laid out, the gate-level test and the start-from-X
+  reset check of the netlist were not run, and the whole target takes about
+  90 minutes.
 - Timing has been measured after synthesis only, with ideal clocks and before
   placement, so the 180 ps of slack is not yet a sign-off figure.
 - Lane `tready` is a flop gated by the synchronized reset, so that the lane is
