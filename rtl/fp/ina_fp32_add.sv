@@ -5,6 +5,7 @@
 module ina_fp32_add
   import ina_pkg::FP_W;
   import ina_pkg::FP32_QNAN;
+  import ina_fp32_pkg::*;
 (
     input  logic            clk,
     input  logic            rst_n,
@@ -15,32 +16,15 @@ module ina_fp32_add
     output logic [FP_W-1:0] res_sum_s3
 );
 
-  localparam int unsigned EXP_W = 8;
-  localparam int unsigned FRAC_W = 23;
-  localparam int unsigned SIG_W = FRAC_W + 1;
-  localparam int unsigned MAG_W = EXP_W + FRAC_W;
   localparam int unsigned ALIGN_W = SIG_W + 4;
   localparam int unsigned GRS_W = 3;
-  localparam int unsigned ROUND_SHIFT_MAX = 2;
   localparam int unsigned CANCEL_LOW = GRS_W - 1;
   localparam int unsigned CANCEL_TOP = ALIGN_W - 2 - ROUND_SHIFT_MAX;
   localparam int unsigned CANCEL_W = CANCEL_TOP - CANCEL_LOW + 1;
-  localparam int unsigned CANCEL_SHIFT_W = $clog2(CANCEL_W + 1);
-  localparam int unsigned COUNT_W = $clog2(CANCEL_W);
-  localparam int unsigned COUNT_SPAN = 1 << COUNT_W;
-  localparam int unsigned ORDER_W = $clog2(MAG_W);
-  localparam int unsigned ORDER_SPAN = 1 << ORDER_W;
   localparam int unsigned ALIGN_LEVELS = $clog2(ALIGN_W);
-  localparam logic [EXP_W-1:0] EXP_MAX = '1;
   localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
     1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
   };
-
-  typedef struct packed {
-    logic              sign;
-    logic [EXP_W-1:0]  exponent;
-    logic [FRAC_W-1:0] fraction;
-  } fp32_t;
 
   // The aligned fields are carry, significand, guard, round and sticky. The
   // smaller operand is already inverted for a subtraction.
@@ -64,71 +48,13 @@ module ina_fp32_add
     logic [ROUND_SHIFT_MAX:0] window_select;
   } sum_t;
 
-  function automatic logic [EXP_W-1:0] effective_exponent(input logic [EXP_W-1:0] exponent);
-    return (exponent == '0) ? EXP_W'(1) : exponent;
-  endfunction
-
   function automatic logic [ALIGN_W-1:0] significand(input logic [MAG_W-1:0] magnitude);
     return {1'b0, magnitude[MAG_W-1:FRAC_W] != '0, magnitude[FRAC_W-1:0], GRS_W'(0)};
   endfunction
 
-  // The order, the exponent difference and the counts are written out as trees
-  // because synthesis builds its own operators as ripple chains wherever its
-  // layout estimate allows, and such chains miss the clock in the unbuffered
-  // netlist of the full block.
-
-  // Exponent difference through a prefix tree. The carry in is one for a plain
-  // difference and zero to take one more off, and the top bit is the carry out.
-  function automatic logic [EXP_W:0] exponent_difference(
-      input logic [EXP_W-1:0] minuend, input logic [EXP_W-1:0] subtrahend, input logic carry);
-    logic [  EXP_W:0] generate_bits;
-    logic [  EXP_W:0] propagate_bits;
-    logic [EXP_W-1:0] half_sum;
-    half_sum = minuend ^ ~subtrahend;
-    generate_bits = {minuend & ~subtrahend, carry};
-    propagate_bits = {half_sum, 1'b0};
-    for (int unsigned span = 1; span <= EXP_W; span = span * 2) begin
-      for (int unsigned i = EXP_W; i >= span; i--) begin
-        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-span]);
-        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-span];
-      end
-    end
-    return {generate_bits[EXP_W], half_sum ^ generate_bits[EXP_W-1:0]};
-  endfunction
-
-  // Magnitude order through a tree of halves
-  function automatic logic at_least(input logic [MAG_W-1:0] left, input logic [MAG_W-1:0] right);
-    logic [ORDER_SPAN-1:0] greater;
-    logic [ORDER_SPAN-1:0] equal;
-    greater = {1'b0, left & ~right};
-    equal   = {1'b1, ~(left ^ right)};
-    for (int unsigned level = 0; level < ORDER_W; level++) begin
-      for (int unsigned node = 0; node < (ORDER_SPAN >> (level + 1)); node++) begin
-        greater[node] = greater[2*node+1] || (equal[2*node+1] && greater[2*node]);
-        equal[node]   = equal[2*node+1] && equal[2*node];
-      end
-    end
-    return greater[0] || equal[0];
-  endfunction
-
-  // Leading zeros by a tree of halves, with the value padded with ones below
-  function automatic logic [CANCEL_SHIFT_W-1:0] cancel_leading_zeros(
+  function automatic logic [ZERO_COUNT_W-1:0] cancel_leading_zeros(
       input logic [CANCEL_W-1:0] value);
-    logic [COUNT_SPAN-1:0] found;
-    logic [CANCEL_SHIFT_W-1:0] count[COUNT_SPAN];
-    found = {value, {(COUNT_SPAN - CANCEL_W) {1'b1}}};
-    for (int unsigned node = 0; node < COUNT_SPAN; node++) count[node] = '0;
-    for (int unsigned level = 0; level < COUNT_W; level++) begin
-      for (int unsigned node = 0; node < (COUNT_SPAN >> (level + 1)); node++) begin
-        if (found[2*node+1]) begin
-          count[node] = count[2*node+1];
-        end else begin
-          count[node] = count[2*node] | CANCEL_SHIFT_W'(1 << level);
-        end
-        found[node] = found[2*node+1] || found[2*node];
-      end
-    end
-    return count[0];
+    return leading_zeros({value, {(ZERO_COUNT_SPAN - CANCEL_W) {1'b1}}});
   endfunction
 
   logic                 valid_s1;
@@ -263,26 +189,26 @@ module ina_fp32_add
   // in the bits just below, where a narrow count and shift normalize it. A
   // marker bit at the position of the smallest exponent stops both, so a
   // result that would fall below it stays subnormal.
-  logic [      CANCEL_W-1:0] cancel_floor_s2;
-  logic [      CANCEL_W-1:0] cancel_bounded_s2;
-  logic                      round_path_s2;
-  logic [       ALIGN_W-1:0] window_s2;
-  logic [         EXP_W-1:0] window_exponent_s2;
-  logic [           EXP_W:0] exponent_top_s2;
-  logic                      overflow_s2;
-  logic                      guard_s2;
-  logic                      sticky_s2;
-  logic                      round_up_s2;
-  logic [         EXP_W-1:0] window_exponent_field_s2;
-  logic [         EXP_W-1:0] window_exponent_next_s2;
-  logic [          FRAC_W:0] rounded_fraction_s2;
-  logic [         MAG_W-1:0] rounded_magnitude_s2;
-  logic [CANCEL_SHIFT_W-1:0] cancel_shift_s2;
-  logic [      CANCEL_W-1:0] cancel_normalized_s2;
-  logic [         EXP_W-1:0] cancel_exponent_s2;
-  logic [         MAG_W-1:0] cancel_magnitude_s2;
-  logic                      zero_s2;
-  logic [          FP_W-1:0] result_s2;
+  logic [    CANCEL_W-1:0] cancel_floor_s2;
+  logic [    CANCEL_W-1:0] cancel_bounded_s2;
+  logic                    round_path_s2;
+  logic [     ALIGN_W-1:0] window_s2;
+  logic [       EXP_W-1:0] window_exponent_s2;
+  logic [         EXP_W:0] exponent_top_s2;
+  logic                    overflow_s2;
+  logic                    guard_s2;
+  logic                    sticky_s2;
+  logic                    round_up_s2;
+  logic [       EXP_W-1:0] window_exponent_field_s2;
+  logic [       EXP_W-1:0] window_exponent_next_s2;
+  logic [        FRAC_W:0] rounded_fraction_s2;
+  logic [       MAG_W-1:0] rounded_magnitude_s2;
+  logic [ZERO_COUNT_W-1:0] cancel_shift_s2;
+  logic [    CANCEL_W-1:0] cancel_normalized_s2;
+  logic [       EXP_W-1:0] cancel_exponent_s2;
+  logic [       MAG_W-1:0] cancel_magnitude_s2;
+  logic                    zero_s2;
+  logic [        FP_W-1:0] result_s2;
 
   always_comb begin
     cancel_floor_s2 = CANCEL_W'(CANCEL_MARKER >> sum_s2.exponent);

@@ -3,6 +3,8 @@ module ina_fp32_add_chk
   import ina_pkg::FP_W;
   import ina_pkg::INA_ADD_LAT;
   import ina_pkg::FP32_QNAN;
+  import ina_fp32_pkg::EXP_W;
+  import ina_fp32_pkg::FRAC_W;
 (
     input logic            clk,
     input logic            rst_n,
@@ -10,9 +12,6 @@ module ina_fp32_add_chk
     input logic            res_valid_s3,
     input logic [FP_W-1:0] res_sum_s3
 );
-
-  localparam int unsigned EXP_W = 8;
-  localparam int unsigned FRAC_W = 23;
 
   logic result_nan_s3;
 

@@ -7,6 +7,7 @@ module ina_fp32_twosum
   import ina_pkg::FP_W;
   import ina_pkg::FP32_QNAN;
   import ina_pkg::FP32_NEG_ZERO;
+  import ina_fp32_pkg::*;
 (
     input  logic            clk,
     input  logic            rst_n,
@@ -18,34 +19,18 @@ module ina_fp32_twosum
     output logic [FP_W-1:0] res_err_s4
 );
 
-  localparam int unsigned EXP_W = 8;
-  localparam int unsigned FRAC_W = 23;
-  localparam int unsigned SIG_W = FRAC_W + 1;
-  localparam int unsigned MAG_W = EXP_W + FRAC_W;
   localparam int unsigned DISTANT_MIN = SIG_W + 2;
   localparam int unsigned BELOW_W = DISTANT_MIN - 1;
   localparam int unsigned EXACT_W = 1 + SIG_W + BELOW_W;
   localparam int unsigned TAIL_W = EXACT_W - SIG_W;
   localparam int unsigned SHIFT_W = $clog2(EXACT_W + 1);
-  localparam int unsigned ROUND_SHIFT_MAX = 2;
   localparam int unsigned CANCEL_LOW = BELOW_W - 1;
   localparam int unsigned CANCEL_TOP = EXACT_W - 2 - ROUND_SHIFT_MAX;
   localparam int unsigned CANCEL_W = CANCEL_TOP - CANCEL_LOW + 1;
-  localparam int unsigned COUNT_W = $clog2(TAIL_W + 1);
-  localparam int unsigned COUNT_SPAN = 1 << COUNT_W;
-  localparam int unsigned ORDER_W = $clog2(MAG_W);
-  localparam int unsigned ORDER_SPAN = 1 << ORDER_W;
-  localparam logic [EXP_W-1:0] EXP_MAX = '1;
   localparam logic [MAG_W-1:0] MAG_MAX_FINITE = {EXP_MAX - EXP_W'(1), {FRAC_W{1'b1}}};
   localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
     1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
   };
-
-  typedef struct packed {
-    logic              sign;
-    logic [EXP_W-1:0]  exponent;
-    logic [FRAC_W-1:0] fraction;
-  } fp32_t;
 
   // The exact fields are carry, significand and the bits below it. The smaller
   // operand is already inverted for a subtraction.
@@ -86,79 +71,17 @@ module ina_fp32_twosum
     logic [TAIL_W-1:0] err_magnitude;
   } round_t;
 
-  function automatic logic [EXP_W-1:0] effective_exponent(input logic [EXP_W-1:0] exponent);
-    return (exponent == '0) ? EXP_W'(1) : exponent;
-  endfunction
-
   function automatic logic [EXACT_W-1:0] significand(input logic [MAG_W-1:0] magnitude);
     return {1'b0, magnitude[MAG_W-1:FRAC_W] != '0, magnitude[FRAC_W-1:0], BELOW_W'(0)};
   endfunction
 
-  // The order, the exponent difference and the counts are written out as trees
-  // because synthesis builds its own operators as ripple chains wherever its
-  // layout estimate allows, and such chains miss the clock in the unbuffered
-  // netlist of the full block.
-
-  // Exponent difference through a prefix tree. The carry in is one for a plain
-  // difference and zero to take one more off, and the top bit is the carry out.
-  function automatic logic [EXP_W:0] exponent_difference(
-      input logic [EXP_W-1:0] minuend, input logic [EXP_W-1:0] subtrahend, input logic carry);
-    logic [  EXP_W:0] generate_bits;
-    logic [  EXP_W:0] propagate_bits;
-    logic [EXP_W-1:0] half_sum;
-    half_sum = minuend ^ ~subtrahend;
-    generate_bits = {minuend & ~subtrahend, carry};
-    propagate_bits = {half_sum, 1'b0};
-    for (int unsigned span = 1; span <= EXP_W; span = span * 2) begin
-      for (int unsigned i = EXP_W; i >= span; i--) begin
-        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-span]);
-        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-span];
-      end
-    end
-    return {generate_bits[EXP_W], half_sum ^ generate_bits[EXP_W-1:0]};
+  function automatic logic [ZERO_COUNT_W-1:0] cancel_leading_zeros(
+      input logic [CANCEL_W-1:0] value);
+    return leading_zeros({value, {(ZERO_COUNT_SPAN - CANCEL_W) {1'b1}}});
   endfunction
 
-  // Magnitude order through a tree of halves
-  function automatic logic at_least(input logic [MAG_W-1:0] left, input logic [MAG_W-1:0] right);
-    logic [ORDER_SPAN-1:0] greater;
-    logic [ORDER_SPAN-1:0] equal;
-    greater = {1'b0, left & ~right};
-    equal   = {1'b1, ~(left ^ right)};
-    for (int unsigned level = 0; level < ORDER_W; level++) begin
-      for (int unsigned node = 0; node < (ORDER_SPAN >> (level + 1)); node++) begin
-        greater[node] = greater[2*node+1] || (equal[2*node+1] && greater[2*node]);
-        equal[node]   = equal[2*node+1] && equal[2*node];
-      end
-    end
-    return greater[0] || equal[0];
-  endfunction
-
-  // Leading zeros by a tree of halves. Callers pad the value with ones below,
-  // so some bit is always set.
-  function automatic logic [COUNT_W-1:0] tree_leading_zeros(input logic [COUNT_SPAN-1:0] value);
-    logic [COUNT_SPAN-1:0] found;
-    logic [COUNT_W-1:0] count[COUNT_SPAN];
-    found = value;
-    for (int unsigned node = 0; node < COUNT_SPAN; node++) count[node] = '0;
-    for (int unsigned level = 0; level < COUNT_W; level++) begin
-      for (int unsigned node = 0; node < (COUNT_SPAN >> (level + 1)); node++) begin
-        if (found[2*node+1]) begin
-          count[node] = count[2*node+1];
-        end else begin
-          count[node] = count[2*node] | COUNT_W'(1 << level);
-        end
-        found[node] = found[2*node+1] || found[2*node];
-      end
-    end
-    return count[0];
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] cancel_leading_zeros(input logic [CANCEL_W-1:0] value);
-    return tree_leading_zeros({value, {(COUNT_SPAN - CANCEL_W) {1'b1}}});
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] tail_leading_zeros(input logic [TAIL_W-1:0] value);
-    return tree_leading_zeros({value, {(COUNT_SPAN - TAIL_W) {1'b1}}});
+  function automatic logic [ZERO_COUNT_W-1:0] tail_leading_zeros(input logic [TAIL_W-1:0] value);
+    return leading_zeros({value, {(ZERO_COUNT_SPAN - TAIL_W) {1'b1}}});
   endfunction
 
   logic                 valid_s1;
@@ -286,30 +209,30 @@ module ina_fp32_twosum
   // comes from cancelling operands at most one position apart. That sum is
   // exact and lies in the bits just below, where a narrow count and shift
   // normalize it. The marker bit stops both at the smallest exponent.
-  logic [CANCEL_W-1:0] cancel_floor_s2;
-  logic [CANCEL_W-1:0] cancel_bounded_s2;
-  logic                round_path_s2;
-  logic                carry_s2;
-  logic                second_s2;
-  logic                third_s2;
-  logic [ EXACT_W-1:0] shifted_s2;
-  logic [  TAIL_W-1:0] negated_sum_tail_s2;
-  logic [  TAIL_W-1:0] negated_shifted_tail_s2;
-  logic [   EXP_W-1:0] shifted_exponent_s2;
-  logic [ EXACT_W-1:0] window_s2;
-  logic [  TAIL_W-1:0] negated_tail_s2;
-  logic [   EXP_W-1:0] window_exponent_s2;
-  logic [     EXP_W:0] exponent_top_s2;
-  logic [  TAIL_W-1:0] tail_s2;
-  logic                sticky_s2;
-  logic                round_up_s2;
-  logic                overflow_s2;
-  logic [   MAG_W-1:0] window_magnitude_s2;
-  logic [ COUNT_W-1:0] cancel_shift_s2;
-  logic [CANCEL_W-1:0] cancel_normalized_s2;
-  logic [   EXP_W-1:0] cancel_exponent_s2;
-  logic [   MAG_W-1:0] cancel_magnitude_s2;
-  logic                zero_s2;
+  logic [    CANCEL_W-1:0] cancel_floor_s2;
+  logic [    CANCEL_W-1:0] cancel_bounded_s2;
+  logic                    round_path_s2;
+  logic                    carry_s2;
+  logic                    second_s2;
+  logic                    third_s2;
+  logic [     EXACT_W-1:0] shifted_s2;
+  logic [      TAIL_W-1:0] negated_sum_tail_s2;
+  logic [      TAIL_W-1:0] negated_shifted_tail_s2;
+  logic [       EXP_W-1:0] shifted_exponent_s2;
+  logic [     EXACT_W-1:0] window_s2;
+  logic [      TAIL_W-1:0] negated_tail_s2;
+  logic [       EXP_W-1:0] window_exponent_s2;
+  logic [         EXP_W:0] exponent_top_s2;
+  logic [      TAIL_W-1:0] tail_s2;
+  logic                    sticky_s2;
+  logic                    round_up_s2;
+  logic                    overflow_s2;
+  logic [       MAG_W-1:0] window_magnitude_s2;
+  logic [ZERO_COUNT_W-1:0] cancel_shift_s2;
+  logic [    CANCEL_W-1:0] cancel_normalized_s2;
+  logic [       EXP_W-1:0] cancel_exponent_s2;
+  logic [       MAG_W-1:0] cancel_magnitude_s2;
+  logic                    zero_s2;
 
   always_comb begin
     cancel_floor_s2 = CANCEL_W'(CANCEL_MARKER >> sum_s2.exponent);
@@ -379,18 +302,18 @@ module ina_fp32_twosum
   end
 
   // Stage 4: pack sum and error
-  logic [  MAG_W-1:0] magnitude_s3;
-  logic               sum_finite_s3;
-  logic [EXACT_W-1:0] err_field_s3;
-  logic [COUNT_W-1:0] err_leading_zeros_s3;
-  logic [    EXP_W:0] tail_exponent_s3;
-  logic               err_floor_s3;
-  logic [SHIFT_W-1:0] err_shift_s3;
-  logic [EXACT_W-1:0] err_normalized_s3;
-  logic [  EXP_W-1:0] err_exponent_s3;
-  logic [  EXP_W-1:0] err_exponent_field_s3;
-  logic [   FP_W-1:0] sum_result_s3;
-  logic [   FP_W-1:0] err_result_s3;
+  logic [       MAG_W-1:0] magnitude_s3;
+  logic                    sum_finite_s3;
+  logic [     EXACT_W-1:0] err_field_s3;
+  logic [ZERO_COUNT_W-1:0] err_leading_zeros_s3;
+  logic [         EXP_W:0] tail_exponent_s3;
+  logic                    err_floor_s3;
+  logic [     SHIFT_W-1:0] err_shift_s3;
+  logic [     EXACT_W-1:0] err_normalized_s3;
+  logic [       EXP_W-1:0] err_exponent_s3;
+  logic [       EXP_W-1:0] err_exponent_field_s3;
+  logic [        FP_W-1:0] sum_result_s3;
+  logic [        FP_W-1:0] err_result_s3;
 
   always_comb begin
     // Rounded sum

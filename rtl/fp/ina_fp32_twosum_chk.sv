@@ -4,6 +4,9 @@ module ina_fp32_twosum_chk
   import ina_pkg::INA_TWOSUM_LAT;
   import ina_pkg::FP32_QNAN;
   import ina_pkg::FP32_NEG_ZERO;
+  import ina_fp32_pkg::EXP_W;
+  import ina_fp32_pkg::FRAC_W;
+  import ina_fp32_pkg::SIG_W;
 (
     input logic            clk,
     input logic            rst_n,
@@ -12,10 +15,6 @@ module ina_fp32_twosum_chk
     input logic [FP_W-1:0] res_sum_s4,
     input logic [FP_W-1:0] res_err_s4
 );
-
-  localparam int unsigned EXP_W = 8;
-  localparam int unsigned FRAC_W = 23;
-  localparam int unsigned SIG_W = FRAC_W + 1;
 
   logic [EXP_W-1:0] sum_exponent_s4;
   logic [EXP_W-1:0] err_exponent_s4;

@@ -1,4 +1,5 @@
 rtl/common/ina_pkg.sv
+rtl/fp/ina_fp32_pkg.sv
 rtl/fp/ina_fp32_add.sv
 rtl/fp/ina_fp32_twosum.sv
 rtl/fp/ina_fp32_add_chk.sv
