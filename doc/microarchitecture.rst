@@ -88,10 +88,12 @@ Units
      - APB4 registers, setup and teardown commands, drop and event counters,
        interrupt.
    * - Common
-     - ``ina_pkg``, ``ina_ram_1r1w``, ``ina_reset_sync``, ``ina_fp32_add``,
-       ``ina_fp32_twosum``
+     - ``ina_pkg``, ``ina_ram_1r1w``, ``ina_reset_sync``, ``ina_fp32_pkg``,
+       ``ina_fp32_add``, ``ina_fp32_twosum``
      - Types and constants, the RAM wrapper, the reset synchronizer, the
-       three-stage fp32 adder and the four-stage TwoSum node.
+       three-stage fp32 adder and the four-stage TwoSum node. The two cores
+       take the fp32 fields and the magnitude order, exponent difference and
+       leading-zero trees from ``ina_fp32_pkg``.
 
 Each unit has a bound checker module (``ina_<unit>_chk``) in its folder with
 the concurrent assertions on its handshakes and invariants.
