@@ -580,7 +580,9 @@ passes still in the fold. The re-send queue takes the re-sends from C4 of the
 commit. Both are shift queues of eight descriptors (``RESULT_QUEUE_DEPTH``,
 ``RESEND_QUEUE_DEPTH``) in flops, with all entries visible to the busy queries.
 Their ready outputs are registered and do not count a pop of the same cycle.
-Ready promises room for one push in the next cycle.
+Ready promises room for one push in the next cycle. These two, the lane head
+queues and the output queue of the stream master are instances of one shift
+queue module, ``ina_shift_queue``.
 
 .. list-table::
    :header-rows: 1

@@ -65,6 +65,8 @@ module ina_egress_stream
     beat_info_t        info;
   } out_beat_t;
 
+  localparam int unsigned OUT_BEAT_W = $bits(out_beat_t);
+
   // Pick
   logic           [     QUEUES-1:0] start_ok;
   logic           [     QUEUES-1:0] start_ok_q;
@@ -99,10 +101,6 @@ module ina_egress_stream
   logic           [      OCC_W-1:0] out_count;
   logic                             out_pop;
   out_beat_t                        out_push_beat;
-  logic           [  OUT_DEPTH-1:0] out_shifted_valid;
-  out_beat_t      [  OUT_DEPTH-1:0] out_shifted_beat;
-  logic           [  OUT_DEPTH-1:0] out_write_here;
-  logic           [  OUT_DEPTH-1:0] out_valid_d;
   logic                             handshake_last;
 
   // Heads whose stored result is ready
@@ -254,45 +252,22 @@ module ina_egress_stream
     for (int unsigned index = 0; index < OUT_DEPTH; index++) begin
       out_count = out_count + OCC_W'(out_valid_q[index]);
     end
-
-    for (int unsigned index = 0; index < OUT_DEPTH; index++) begin
-      if (index == OUT_DEPTH - 1) begin
-        out_shifted_valid[index] = out_pop ? 1'b0 : out_valid_q[index];
-        out_shifted_beat[index]  = out_beat_q[index];
-      end else begin
-        out_shifted_valid[index] = out_pop ? out_valid_q[index+1] : out_valid_q[index];
-        out_shifted_beat[index]  = out_pop ? out_beat_q[index+1] : out_beat_q[index];
-      end
-    end
-
-    for (int unsigned index = 0; index < OUT_DEPTH; index++) begin
-      if (index == 0) begin
-        out_write_here[index] = rd_valid_q && !out_shifted_valid[index];
-      end else begin
-        out_write_here[index] = rd_valid_q && !out_shifted_valid[index]
-                                && out_shifted_valid[index-1];
-      end
-      out_valid_d[index] = out_shifted_valid[index] || out_write_here[index];
-    end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= '0;
-    end else begin
-      out_valid_q <= out_valid_d;
-    end
-  end
-
-  for (genvar index = 0; index < OUT_DEPTH; index++) begin : g_out
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        out_beat_q[index] <= '0;
-      end else if (out_pop || out_write_here[index]) begin
-        out_beat_q[index] <= out_write_here[index] ? out_push_beat : out_shifted_beat[index];
-      end
-    end
-  end
+  // The entries drive the port, so they are reset to keep it known out of reset
+  ina_shift_queue #(
+      .DEPTH     (OUT_DEPTH),
+      .WIDTH     (OUT_BEAT_W),
+      .DATA_RESET(1'b1)
+  ) u_out_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (rd_valid_q),
+      .push_data  (out_push_beat),
+      .pop        (out_pop),
+      .entry_valid(out_valid_q),
+      .entry_data (out_beat_q)
+  );
 
   // Port
   assign m_axis_tvalid             = out_valid_q[0];

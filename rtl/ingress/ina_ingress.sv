@@ -57,6 +57,8 @@ module ina_ingress
     logic [MASK_W-1:0]  mask;
   } entry_verdict_t;
 
+  typedef logic [NUM_ENTRIES-1:0][ENTRY_W-1:0] queue_entries_t;
+
   // Receive state
   // Header bits above the rank are reserved and ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,11 +94,11 @@ module ina_ingress
   logic            [      ENTRY_W-1:0] alloc_entry;
   logic                                any_free_d;
 
-  // Head queue, position 0 is the head
-  logic            [      ENTRY_W-1:0] queue_entry_q      [NUM_ENTRIES];
-  logic            [      ENTRY_W-1:0] queue_entry_d      [NUM_ENTRIES];
+  // Head queue, position 0 is the head, and only positions 0 and 1 are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [  NUM_ENTRIES-1:0] queue_valid_q;
-  logic            [  NUM_ENTRIES-1:0] queue_valid_d;
+  queue_entries_t                      queue_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                queue_push;
   logic                                queue_pop;
   logic            [      ENTRY_W-1:0] head_entry;
@@ -305,42 +307,20 @@ module ina_ingress
   assign queue_pop  = sched_ingress_pop && queue_valid_q[0];
   assign head_entry = queue_entry_q[0];
 
-  always_comb begin
-    logic pushed;
-
-    queue_entry_d = queue_entry_q;
-    queue_valid_d = queue_valid_q;
-
-    if (queue_pop) begin
-      for (int position = 0; position < NUM_ENTRIES - 1; position++) begin
-        queue_entry_d[position] = queue_entry_q[position+1];
-      end
-      queue_valid_d = {1'b0, queue_valid_q[NUM_ENTRIES-1:1]};
-    end
-
-    // The valid bits are a thermometer code, so the push lands on the first
-    // position left free after the shift.
-    pushed = 1'b0;
-    for (int position = 0; position < NUM_ENTRIES; position++) begin
-      if (queue_push && !pushed && !queue_valid_d[position]) begin
-        queue_entry_d[position] = commit_ingress_verdict.entry;
-        queue_valid_d[position] = 1'b1;
-        pushed = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_valid_q <= '0;
-      for (int position = 0; position < NUM_ENTRIES; position++) begin
-        queue_entry_q[position] <= '0;
-      end
-    end else if (queue_push || queue_pop) begin
-      queue_valid_q <= queue_valid_d;
-      queue_entry_q <= queue_entry_d;
-    end
-  end
+  // Entry numbers reach the head port, so they are reset to keep it known
+  ina_shift_queue #(
+      .DEPTH     (NUM_ENTRIES),
+      .WIDTH     (ENTRY_W),
+      .DATA_RESET(1'b1)
+  ) u_head_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (queue_push),
+      .push_data  (commit_ingress_verdict.entry),
+      .pop        (queue_pop),
+      .entry_valid(queue_valid_q),
+      .entry_data (queue_entry_q)
+  );
 
   // Head fields
   // We keep a copy of the head entry's fields in flops, loaded on the push or
