@@ -25,6 +25,13 @@ its reset value. The accumulator, packet buffer and result memories are not
 cleared and need not be, because their contents are only used under the
 counts, tags and states that reset clears.
 
+Each lane's ``tready`` is driven by a register that resets low and is set by
+the first rising edge of ``clk`` after the block leaves reset. Counting from
+the first rising edge that samples ``rst_n`` high as edge 1, the block leaves
+reset on edge 2, ``tready`` rises on edge 3, and the earliest beat that a lane
+takes is the one sampled on edge 4. A header beat that a sender presents from
+edge 2 on is therefore taken on edge 4.
+
 A result packet that is being sent when reset is asserted is abandoned without
 its ``tlast``. The receiver must discard an open packet when it sees a beat
 with ``tuser.first`` set, which marks the first beat of every packet.

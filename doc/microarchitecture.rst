@@ -136,10 +136,9 @@ one cycle, which is what the datapath consumes.
 
 A dropped frame returns its entry to free, and a later frame overwrites its
 payload, which leaves nothing of it behind. The lane ready, ``tready``, is a
-flop gated by the synchronized reset. It is high while a frame is being
-received and, between frames, whenever an entry will be free in the next
-cycle. It falls only when all four entries
-are past fill.
+flop that drives the port directly, with no gate after it. It is high while a
+frame is being received and, between frames, whenever an entry will be free
+in the next cycle. It falls only when all four entries are past fill.
 
 Commit pipeline
 ~~~~~~~~~~~~~~~
@@ -718,9 +717,10 @@ and interrupt at their reset values. RAM contents, datapath operands and queue
 descriptors are not reset, because each use of them is qualified by a valid
 bit, count or state that is reset.
 
-The lane ``tready`` flops reset high and are gated by the synchronized reset,
-so ``tready`` is low in reset and high in the first cycle after the release.
-The egress ``tvalid`` is reset low.
+The lane ``tready`` flops reset low and drive the ports directly, so the reset
+tree stays off the output path. They are set by the first clock edge after the
+synchronized release, so ``tready`` rises one cycle after the block leaves
+reset. The egress ``tvalid`` is reset low.
 A reset in mid-traffic discards the contributions in the block and any result
 packet that is partly sent. The interface specification (section Clock and
 reset) says what the receiver does with the open packet.

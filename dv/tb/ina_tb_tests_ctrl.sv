@@ -1246,9 +1246,9 @@ class ina_ctrl_tests;
       @(posedge env.result_port.clk);
       if (env.reset_port.rst_n === 1'b1) edges_after_release++;
       if (edges_after_release > 2) begin
-        if (edges_after_release == 3) begin
-          first_cycle_ready[0] = env.lane_ports[0].tready === 1'b1;
-          first_cycle_ready[1] = env.lane_ports[1].tready === 1'b1;
+        if (edges_after_release == 4) begin
+          first_cycle_ready[0] = env.lane_ports[0].tready === 1'b1 && ready_edge[0] == 0;
+          first_cycle_ready[1] = env.lane_ports[1].tready === 1'b1 && ready_edge[1] == 0;
         end
         foreach (ready_edge[lane])
         if (ready_edge[lane] == 0 && env.lane_ports[lane].tready === 1'b1) ready_edge[lane] = edges_after_release;
@@ -1416,7 +1416,7 @@ class ina_ctrl_tests;
         "%s: APB transfer completed at cycle %0d, the block left reset at %0d", when, port.access_cycle, release_edge));
     while (ready_edge[round] == 0 && tb_cycle < release_edge + 12) cycles(1);
     ina_report::check(first_cycle_ready[round], $sformatf(
-                      "%s: lane %0d tready low in the first cycle after reset, first high on edge %0d after rst_n rose",
+                      "%s: lane %0d tready first high on edge %0d after rst_n rose, not on edge 4",
                       when,
                       round,
                       ready_edge[round]

@@ -82,7 +82,6 @@ module ina_ingress
   logic                                rx_payload_write;
   logic            [PAYLOAD_IDX_W-1:0] rx_payload_index;
   logic            [  BANK_ADDR_W-1:0] rx_bank_addr;
-  logic                                s_axis_tready_q;
 
   // Buffer entries
   entry_state_e                        entry_state_q      [NUM_ENTRIES];
@@ -425,17 +424,14 @@ module ina_ingress
 
   assign rx_active_d = rx_handshake ? (rx_beat_d != '0) : !rx_idle;
 
-  // The flop resets high because every entry is free after reset, and the
-  // synchronized reset gates it so that the lane is ready in the first cycle
-  // out of reset and never in reset.
+  // Ready comes straight from a flop that resets low, which keeps the reset
+  // tree off the port. It rises on the first clock edge after the release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axis_tready_q <= 1'b1;
+      s_axis_tready <= 1'b0;
     end else begin
-      s_axis_tready_q <= rx_active_d || any_free_d;
+      s_axis_tready <= rx_active_d || any_free_d;
     end
   end
-
-  assign s_axis_tready = s_axis_tready_q && rst_n;
 
 endmodule
