@@ -108,6 +108,9 @@ class ina_coverage extends ina_commit_listener;
   longint unsigned last_tlast_cycle;
   int unsigned stall_length;
 
+  // Teardowns that fell between two commits of their flow read in consecutive cycles
+  int unsigned teardown_c4_waits;
+
   covergroup classification_cg with function sample (cover_row_e row, int lane);
     row_cp: coverpoint row {
       bins fresh_new = {ROW_FRESH_NEW};
@@ -166,6 +169,14 @@ class ina_coverage extends ina_commit_listener;
     others_cp: coverpoint others_active {bins alone = {0}; bins others_running = {1};}
     stalled_cp: coverpoint stalled {bins streamed = {0}; bins stalled = {1};}
     contributors_others: cross contributors_cp, others_cp;
+  endgroup
+
+  // Where a teardown fell against two commits of its flow that end in the same
+  // cycle on both lanes, so that the flow table reads them in consecutive cycles
+  covergroup teardown_meet_cg with function sample (int applied);
+    applied_cp: coverpoint applied {
+      bins both_dropped = {0}; bins walker_waits_on_c4_verdict = {1}; bins both_applied = {2};
+    }
   endgroup
 
   covergroup drop_cg with function sample (drop_reason_e reason);
@@ -329,6 +340,7 @@ class ina_coverage extends ina_commit_listener;
     merge_cg = new();
     resend_cg = new();
     teardown_cg = new();
+    teardown_meet_cg = new();
     drop_cg = new();
     frame_error_cg = new();
     bad_frame_cg = new();
@@ -497,6 +509,25 @@ class ina_coverage extends ina_commit_listener;
       counter_cg.sample(counter);
       if (counter == int'(DROP_RESEND_FULL)) drop_cg.sample(DROP_RESEND_FULL);
     end
+  endfunction
+
+  // A teardown that takes effect between the two commits leaves the earlier one
+  // in C4, waiting for its verdict, in the first cycle of the walker's lanes
+  // step, as long as no other flow is draining. The test tells us which of the
+  // two the block applied, because the model cannot know where in the commit
+  // order a teardown written in those cycles lands.
+  function void teardown_meet(ina_frame earlier, ina_frame later, int applied);
+    if (earlier.flow != later.flow || earlier.end_cycle != later.end_cycle || earlier.lane != 0
+        || later.lane != 1) begin
+      ina_report::fail($sformatf(
+                       "teardown meet sampled with %s and %s, not one tlast cycle on both lanes",
+                       earlier.describe(),
+                       later.describe()
+                       ));
+      return;
+    end
+    teardown_meet_cg.sample(applied);
+    if (applied == 1) teardown_c4_waits++;
   endfunction
 
   // Commits in tlast order, classified by the model

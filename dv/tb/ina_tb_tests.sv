@@ -128,7 +128,7 @@ class ina_tests;
       "corner": corner();
       "illcond": illcond();
       "order": order();
-      "teardown_traffic", "teardown_resend", "teardown_stalled", "setup_draining", "stale_job", "regs",
+      "teardown_traffic", "teardown_resend", "teardown_stalled", "teardown_c4", "setup_draining", "stale_job", "regs",
           "reset_traffic": begin
         ina_ctrl_tests control = new(env);
         control.run(name);

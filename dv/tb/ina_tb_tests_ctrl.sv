@@ -1,5 +1,18 @@
 // Control, teardown and reset tests
 
+// Commits of one flow, with the model's outcome at their tlast
+class ina_flow_commit_log extends ina_commit_listener;
+  int flow = -1;
+  ina_frame frames[$];
+  outcome_e outcomes[$];
+
+  virtual function void frame_committed(ina_frame frame, outcome_e outcome);
+    if (int'(frame.flow) != flow) return;
+    frames.push_back(frame);
+    outcomes.push_back(outcome);
+  endfunction
+endclass
+
 class ina_ctrl_tests;
   ina_env env;
   ina_ctrl_port port;
@@ -41,6 +54,7 @@ class ina_ctrl_tests;
       "teardown_traffic": teardown_under_traffic();
       "teardown_resend": teardown_resend();
       "teardown_stalled": teardown_stalled();
+      "teardown_c4": teardown_c4();
       "setup_draining": setup_draining();
       "stale_job": stale_job();
       "regs": regs();
@@ -563,6 +577,198 @@ class ina_ctrl_tests;
     wait_all("after the stalled teardown");
     check_counters("after the stalled teardown");
   endtask
+
+  // Flow and slots of the teardown sweep, and the cycles from the launch of a
+  // frame to its tlast
+  localparam int TEARDOWN_C4_FLOW = 6;
+  localparam int unsigned TEARDOWN_C4_BASE = 20;
+  localparam int unsigned TEARDOWN_C4_TLAST = 9;
+
+  // Teardown writes swept across two commits of the flow that end in one cycle
+  task teardown_c4();
+    ina_flow_commit_log log = new();
+    int first_offset;
+    int last_offset;
+    int round = 0;
+    if (!$value$plusargs("first_offset=%d", first_offset)) first_offset = -14;
+    if (!$value$plusargs("last_offset=%d", last_offset)) last_offset = 4;
+    log.flow = TEARDOWN_C4_FLOW;
+    env.monitor.commit_listeners.push_back(log);
+    port.write(REG_INT_ENABLE, INT_TEARDOWN_DONE);
+
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      teardown_c4_round(log, offset, round);
+      round++;
+    end
+
+    check_counters("after the teardown sweep");
+    port.check_flow_bits("after the teardown sweep");
+    ina_report::check(
+        env.coverage.teardown_c4_waits != 0, $sformatf(
+        "teardown sweep: no write landed between the two commits, offsets %0d to %0d", first_offset, last_offset));
+    ina_report::note($sformatf("teardown sweep: %0d rounds split the two commits", env.coverage.teardown_c4_waits));
+  endtask
+
+  // One round: slot 0 waits on a queued re-send with one contribution of its
+  // new generation, then rank 1 completes it on lane 0 while rank 0 starts the
+  // next sequence on lane 1, and the teardown is written offset cycles from
+  // their common tlast
+  task teardown_c4_round(ina_flow_commit_log log, int offset, int round);
+    int flow = TEARDOWN_C4_FLOW;
+    ina_flow_config settings = flow_settings(TEARDOWN_C4_BASE, 1, 'b11, 8'(8'h60 + round), seq_t'(1000 * (round + 1)));
+    seq_t start = settings.start;
+    string when = $sformatf("teardown round %0d, offset %0d", round, offset);
+    ina_frame first[2];
+    ina_frame meet[2];
+    slot_state_e states_before[int];
+    bit [31:0] dropped_before;
+    bit [31:0] dropped_after;
+    bit [31:0] value;
+    longint unsigned launch;
+    longint unsigned teardown_cycle;
+    longint unsigned idle_cycle;
+    int unsigned model_applied;
+    int unsigned block_applied;
+    int unsigned polls;
+    bit error;
+    bit done;
+
+    port.setup_ok(flow, settings);
+
+    // Two sequences complete and leave
+    for (int s = 0; s < 2; s++) begin
+      for (int r = 0; r < 2; r++) begin
+        ina_frame frame = make_frame(flow, start + seq_t'(s), r);
+        if (s == 0) first[r] = frame;
+        send(frame, r);
+      end
+    end
+    wait_committed(flow, when);
+    wait_flow_packets(flow, when);
+
+    // With the egress stalled, rank 1's retransmit of start queues a re-send of
+    // slot 0, and rank 0 starts start + 2 there
+    env.result_ready.ready_percent = 0;
+    send(first[1].copy(), 1);
+    wait_committed(flow, when);
+    send(make_frame(flow, start + 2, 0), 0);
+    wait_committed(flow, when);
+    cycles(20);
+
+    port.read(REG_CNT_BASE + 12'(4 * int'(DROP_INACTIVE)), dropped_before);
+    log.frames.delete();
+    log.outcomes.delete();
+    meet[0] = make_frame(flow, start + 2, 1);
+    meet[1] = make_frame(flow, start + 3, 0);
+
+    // Both frames leave on one rising edge, so their tlasts share a cycle
+    launch  = tb_cycle + 24;
+    fork
+      begin
+        while (tb_cycle < launch) @(posedge env.lane_ports[0].clk);
+        send(meet[0], 0);
+        send(meet[1], 1);
+      end
+      begin
+        bit taken;
+        port.align_access(longint'(launch) + longint'(TEARDOWN_C4_TLAST) + longint'(offset));
+        port.command_write(2, flow, error);
+        teardown_cycle = port.access_cycle;
+        ina_report::check(!error, $sformatf("%s: teardown CMD write refused", when));
+        for (int s = 0; s < 2; s++) states_before[s] = env.model.slots[TEARDOWN_C4_BASE+s].state;
+        taken = env.model.teardown(flow, tb_cycle);
+        ina_report::check(taken, $sformatf("%s: model refused the teardown", when));
+
+        // The read that sees busy clear was taken after the op completed
+        polls = 0;
+        do begin
+          port.read(REG_CMD_STATUS, value);
+          polls++;
+        end while (value[0] && polls < port.poll_limit);
+        idle_cycle = port.access_cycle - 1;
+        ina_report::check(!value[0] && value[18:16] == STATUS_OK, $sformatf(
+                          "%s: CMD_STATUS %08h after the teardown", when, value));
+      end
+    join
+    wait_committed(flow, when);
+    cycles(20);
+    port.read(REG_CNT_BASE + 12'(4 * int'(DROP_INACTIVE)), dropped_after);
+
+    // The block's order against the model's
+    model_applied = 0;
+    foreach (log.outcomes[i]) if (log.outcomes[i] != OUTCOME_INACTIVE) model_applied++;
+    block_applied = 2 - (dropped_after - dropped_before);
+    if (log.frames.size() != 2 || log.frames[0].end_cycle != log.frames[1].end_cycle) begin
+      ina_report::fail($sformatf("%s: the two frames did not end in one cycle", when));
+    end else if (dropped_after - dropped_before > 2) begin
+      ina_report::fail($sformatf("%s: %0d inactive drops for two frames", when, dropped_after - dropped_before));
+    end else if (block_applied < model_applied) begin
+      ina_report::fail($sformatf("%s: the block dropped a frame whose tlast came before the teardown write", when));
+    end else if (block_applied != 0 && log.frames[0].end_cycle >= idle_cycle) begin
+      ina_report::fail($sformatf("%s: the block applied a frame whose tlast came after the teardown completed", when));
+    end else begin
+      ina_report::note($sformatf(
+                       "%s: tlast at %0d, teardown write at %0d, block applied %0d of 2",
+                       when,
+                       log.frames[0].end_cycle,
+                       teardown_cycle,
+                       block_applied
+                       ));
+      if (block_applied > model_applied) replay_teardown(flow, log.frames, block_applied, states_before, when);
+      env.coverage.teardown_meet(log.frames[0], log.frames[1], int'(block_applied));
+    end
+
+    // Nothing of the flow can leave before the re-send
+    cycles(100);
+    port.read(REG_INT_STATUS, value);
+    ina_report::check(!value[INT_BIT_TEARDOWN_DONE], $sformatf(
+                      "%s: teardown_done raised while the re-send of slot 0 waits", when));
+
+    env.result_ready.ready_percent = 100;
+    port.wait_drained(flow, wait_limit, done);
+    if (done) check_teardown_done(flow, teardown_cycle, when);
+    wait_all(when);
+  endtask
+
+  // The model took the teardown before frames that the block applied. A
+  // teardown written while they were in flight may land on either side, so the
+  // model now takes it after the first applied ones instead.
+  function void replay_teardown(int flow, ina_frame frames[$], int unsigned applied, slot_state_e states_before[int],
+                                string when);
+    ina_flow_config settings = env.model.flow_config[flow];
+
+    // Undo the teardown and the inactive drops
+    foreach (states_before[s]) begin
+      ina_slot slot = env.model.slots[TEARDOWN_C4_BASE+s];
+      ina_packet probe = new();
+      string key;
+      if (states_before[s] != SLOT_ACTIVE) continue;
+      probe.kind = KIND_ABORTED;
+      probe.flow = 8'(flow);
+      probe.seq = slot.tag;
+      probe.dest = settings.group_tag;
+      key = probe.key();
+      if (!scoreboard.expected.exists(key) || scoreboard.expected[key].size() == 0) begin
+        ina_report::fail($sformatf("%s: aborted result %s not expected before the replay", when, key));
+        continue;
+      end
+      probe = scoreboard.expected[key].pop_back();
+      if (scoreboard.expected[key].size() == 0) scoreboard.expected.delete(key);
+      scoreboard.outstanding--;
+      scoreboard.expected_kind[KIND_ABORTED]--;
+      if (probe.invalid) scoreboard.expected_invalid--;
+      slot.state = SLOT_ACTIVE;
+    end
+    env.model.flow_state[flow] = FLOW_ACTIVE;
+
+    // Commit the applied frames again, then the teardown
+    for (int i = 0; i < int'(applied); i++) begin
+      env.model.drops[DROP_INACTIVE]--;
+      env.model.commits--;
+      void'(env.model.commit(frames[i], FRAME_BEATS, 1'b0));
+    end
+    void'(env.model.teardown(flow, tb_cycle));
+  endfunction
 
   // Setup while a teardown is still draining
   task setup_draining();
