@@ -5,51 +5,62 @@ module ina_ctrl_chk
   parameter int unsigned NUM_COUNTERS = 12,
   parameter int unsigned INT_W = 3
 ) (
-  input logic                                  clk,
-  input logic                                  rst_n,
-  input logic                                  psel,
-  input logic                                  penable,
-  input logic                                  pwrite,
-  input logic         [            11:0]       paddr,
-  input logic         [            31:0]       pwdata,
-  input logic         [             3:0]       pstrb,
-  input logic         [             2:0]       pprot,
-  input logic                                  pready,
-  input logic         [            31:0]       prdata,
-  input logic                                  pslverr,
-  input logic                                  irq,
-  input logic                                  ctrl_commit_op_valid,
-  input ina_op_req_t                           ctrl_commit_op,
-  input logic                                  commit_ctrl_op_ready,
-  input logic                                  commit_ctrl_op_resp_valid,
-  input ina_op_resp_t                          commit_ctrl_op_resp,
-  input logic                                  commit_ctrl_teardown_done_valid,
-  input logic                                  cmd_busy_q,
-  input logic         [       INT_W-1:0]       int_status_q,
-  input logic         [       INT_W-1:0]       int_enable_q,
-  input logic         [NUM_COUNTERS-1:0]       counter_clear,
-  input logic         [NUM_COUNTERS-1:0][31:0] counter_value
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input logic                                     psel,
+  input logic                                     penable,
+  input logic                                     pwrite,
+  input logic            [            11:0]       paddr,
+  input logic            [            31:0]       pwdata,
+  input logic            [             3:0]       pstrb,
+  input logic            [             2:0]       pprot,
+  input logic                                     pready,
+  input logic            [            31:0]       prdata,
+  input logic                                     pslverr,
+  input logic                                     irq,
+  input logic                                     ctrl_commit_op_valid,
+  input ina_op_req_t                              ctrl_commit_op,
+  input logic                                     commit_ctrl_op_ready,
+  input logic                                     commit_ctrl_op_resp_valid,
+  input ina_op_resp_t                             commit_ctrl_op_resp,
+  input logic                                     commit_ctrl_teardown_done_valid,
+  input logic                                     cmd_busy_q,
+  input logic            [       INT_W-1:0]       int_status_q,
+  input logic            [       INT_W-1:0]       int_enable_q,
+  input logic            [   NUM_LANES-1:0]       ingress_ctrl_drop_valid,
+  input ina_drop_e       [   NUM_LANES-1:0]       ingress_ctrl_drop,
+  input logic                                     commit_ctrl_drop_valid,
+  input ina_drop_e                                commit_ctrl_drop,
+  input ina_send_event_t                          egress_ctrl_event,
+  input logic            [NUM_COUNTERS-1:0]       counter_clear,
+  input logic            [NUM_COUNTERS-1:0][31:0] counter_value
 );
 
   localparam logic [11:0] ADDR_CMD = 12'h030;
   localparam int unsigned INT_OP_DONE = 0;
   localparam int unsigned INT_OP_ERROR = 1;
   localparam int unsigned INT_TEARDOWN_DONE = 2;
+  localparam int unsigned NUM_DROP_COUNTERS = 8;
+  localparam int unsigned INC_W = 2;
+  localparam logic [31:0] COUNTER_MAX = '1;
 
-  logic                 apb_setup;
-  logic                 apb_access;
-  logic                 apb_complete;
-  logic                 apb_open;
-  logic                 cmd_write;
-  logic                 cmd_write_ok;
-  logic                 op_stall;
-  logic                 resp_ok;
-  logic                 resp_error;
-  logic                 teardown_done;
-  logic                 op_accept;
-  logic                 op_outstanding_q;
-  ina_op_e              op_req_op_q;
-  logic    [FLOW_W-1:0] op_req_flow_q;
+  logic                                  apb_setup;
+  logic                                  apb_access;
+  logic                                  apb_complete;
+  logic                                  apb_open;
+  logic                                  cmd_write;
+  logic                                  cmd_write_ok;
+  logic                                  op_stall;
+  logic                                  resp_ok;
+  logic                                  resp_error;
+  logic                                  teardown_done;
+  logic                                  op_accept;
+  logic                                  op_outstanding_q;
+  ina_op_e                               op_req_op_q;
+  logic    [      FLOW_W-1:0]            op_req_flow_q;
+  logic    [NUM_COUNTERS-1:0][INC_W-1:0] report_inc;
+  logic    [NUM_COUNTERS-1:0][INC_W-1:0] report_inc_s1;
+  logic    [NUM_COUNTERS-1:0][     31:0] counter_next;
 
   assign apb_setup     = psel && !penable;
   assign apb_access    = psel && penable;
@@ -79,6 +90,44 @@ module ina_ctrl_chk
     end else if (op_accept) begin
       op_req_op_q   <= ctrl_commit_op.op;
       op_req_flow_q <= ctrl_commit_op.flow;
+    end
+  end
+
+  // Events of each counter in one cycle, and the value that they give one
+  // cycle after their add
+  always_comb begin
+    report_inc = '0;
+    for (int unsigned counter = 0; counter < NUM_DROP_COUNTERS; counter++) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        report_inc[counter] = report_inc[counter]
+            + INC_W'(ingress_ctrl_drop_valid[lane] && (ingress_ctrl_drop[lane] == ina_drop_e'(counter + 1)));
+      end
+      report_inc[counter] = report_inc[counter]
+          + INC_W'(commit_ctrl_drop_valid && (commit_ctrl_drop == ina_drop_e'(counter + 1)));
+    end
+    report_inc[NUM_DROP_COUNTERS]   = INC_W'(egress_ctrl_event.result);
+    report_inc[NUM_DROP_COUNTERS+1] = INC_W'(egress_ctrl_event.aborted);
+    report_inc[NUM_DROP_COUNTERS+2] = INC_W'(egress_ctrl_event.resend);
+    report_inc[NUM_DROP_COUNTERS+3] = INC_W'(egress_ctrl_event.invalid);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_inc_s1 <= '0;
+    end else begin
+      report_inc_s1 <= report_inc;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
+      if (counter_clear[counter]) begin
+        counter_next[counter] = 32'(report_inc_s1[counter]);
+      end else if ({1'b0, counter_value[counter]} + 33'(report_inc_s1[counter]) > 33'(COUNTER_MAX)) begin
+        counter_next[counter] = COUNTER_MAX;
+      end else begin
+        counter_next[counter] = counter_value[counter] + 32'(report_inc_s1[counter]);
+      end
     end
   end
 
@@ -165,6 +214,10 @@ module ina_ctrl_chk
   for (genvar idx = 0; idx < NUM_COUNTERS; idx++) begin : g_counter
     a_counter_monotonic :
     assert property (!counter_clear[idx] |=> counter_value[idx] >= $past(counter_value[idx]));
+
+    // Saturation at 0xFFFFFFFF, and a clear keeps the add of its cycle
+    a_counter_rule :
+    assert property (1'b1 |=> counter_value[idx] == $past(counter_next[idx]));
   end
 
 endmodule
@@ -195,6 +248,11 @@ bind ina_ctrl ina_ctrl_chk #(
   .cmd_busy_q                     (cmd_busy_q),
   .int_status_q                   (int_status_q),
   .int_enable_q                   (int_enable_q),
+  .ingress_ctrl_drop_valid        (ingress_ctrl_drop_valid),
+  .ingress_ctrl_drop              (ingress_ctrl_drop),
+  .commit_ctrl_drop_valid         (commit_ctrl_drop_valid),
+  .commit_ctrl_drop               (commit_ctrl_drop),
+  .egress_ctrl_event              (egress_ctrl_event),
   .counter_clear                  (ctrl_counters_clear),
   .counter_value                  (counters_ctrl_value)
 );
