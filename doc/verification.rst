@@ -101,6 +101,10 @@ listed in the next section.
      - ``teardown_resend``, ``teardown_stalled``, ``setup_draining``,
        ``registers``
      - ``teardown_cg.stalled_cp``
+   * - A teardown that meets a commit of its flow still waiting in C4 for
+       its verdict
+     - ``teardown_c4``
+     - ``teardown_meet_cg.applied_cp``
    * - A command that completes in the cycle in which a teardown finishes
      - ``cover_release``
      - ``interrupt_cg.source_cp``
@@ -165,6 +169,10 @@ cycles apart. An element group is 16 elements (result beats 2 *g* and
      - Aborted results with one contributor, several, or all but one,
        crossed with whether other flows are active. Aborted results that were
        stalled on the port.
+   * - ``teardown_meet_cg``
+     - Two frames of one flow that end in one cycle on both lanes, and where
+       a teardown written around them lands: before both, between them, or
+       after both.
    * - ``drop_cg``, ``frame_error_cg``, ``bad_frame_cg``
      - Every drop reason (the re-send queue overflow from its counter). Short,
        long, flow out of range, rank out of range, bad and malformed. A bad
@@ -190,6 +198,90 @@ cycles apart. An element group is 16 elements (result beats 2 *g* and
    * - ``reset_cg``
      - Reset asserted with a lane mid-frame or quiet, a result packet open or
        not, and an APB transfer in flight or not.
+
+Teardown against a commit in C4
+-------------------------------
+
+The teardown walker's lanes step waits while an applied contribution of its
+flow sits in a lane, and also for one cycle on a commit of the flow that read
+it as active and is in C4, because that contribution shows as waiting only
+from the cycle after its verdict. The wait is hit only when the flow turns
+draining in the cycle right after such a commit's flow table read, so
+``teardown_c4`` sweeps the teardown write across the cycles around two frames
+of one flow. We send rank 1's completing frame of seq *s* + 2 on lane 0 and
+rank 0's first frame of seq *s* + 3 on lane 1 so that both end in one cycle,
+and the flow table reads them in consecutive cycles. Slot *s* is held by a
+queued re-send of seq *s* with the result port stalled, so an applied frame
+stays in its lane while the walker looks. The sweep writes the teardown from
+14 cycles before the frames' ``tlast`` to 4 cycles after it, one round for
+each offset, with a new setup of the flow each round.
+
+The interface specification places a command at a point in the commit order
+but leaves the cycle open while the frames are on their way. The model
+therefore takes the teardown at its ``CMD`` write, and the test reads from
+``CNT_DROP_INACTIVE`` how many of the two frames the block applied. Where the
+block applied more, the model withdraws its aborted results and commits those
+frames again before the teardown, in commit order. The test fails when the
+block drops a frame whose ``tlast`` came before the ``CMD`` write, or applies
+one whose ``tlast`` came after a ``CMD_STATUS`` read had already shown the
+command done. Every result, re-send and aborted result then goes through the
+scoreboard, and the counters are checked at the end.
+
+The round in which the block applies the lane 0 frame and drops the lane 1
+frame is the one that reaches the wait, because the drain then took effect
+between the two reads and the walker reaches its lanes step two cycles later,
+with the lane 0 frame in C4. It is the ``walker_waits_on_c4_verdict`` bin of
+``teardown_meet_cg``, and the test fails when no round hits it. In ``make
+test`` (seed 28) that is the round that writes the teardown one cycle before
+the ``tlast``.
+
+We checked once that the test needs the wait. In a copy of ``rtl/`` and
+``dv/``, the C4 term was taken out of the lanes condition of the walker
+(``lanes_busy = verdict_flow_busy;`` in ``ina_teardown`` became ``lanes_busy =
+1'b0;``). In the copy we ran ``dv/run_tests.sh list out``, with ``list``
+holding the ``teardown_c4`` row of ``dv/tests/top.list``, in the simulator.
+The copy failed in the round above. The walker released the flow while the
+completing contribution still waited in lane 0, which the commit checker's
+``a_release_quiet`` assertion reports, and the testbench found the flow idle
+with its result of seq *s* + 2 not yet sent.
+
+Counter rule proof
+------------------
+
+The counters are proved with SymbiYosys in ``formal/sby/counters.sby``, from
+any state of ``ina_ctrl_counters`` with reset released, so that every counter
+starts at any value, up to 0xFFFFFFFF. The harness counts the events that each
+counter takes in a cycle from the unit's inputs (each lane's drop and the
+commit's drop, or the egress event) and asserts, for all twelve counters at
+once, that two cycles later the counter holds the old value plus those events,
+at most 0xFFFFFFFF, or those events alone when a clear came in the cycle of
+the add. That is the order that the interface specification gives (sections
+Counters and Concurrent events). The proof is unbounded, by k-induction at
+depth 4. The same rule is the ``a_counter_rule`` assertion of
+``ina_ctrl_chk``, which runs in every test. To see that the proof can fail, we
+ran it on two copies of the unit, one without the saturation and one whose
+clear dropped the add of its cycle, and both failed.
+
+Mutant m13
+----------
+
+Mutant m13 sets the reset value of ``rank_in_bitmap_c3`` to one. The register
+loads with every commit that leaves C2 and is read only under ``valid_c3``, so
+the change cannot be seen at the ports, but an equivalence check from any
+state cannot show that. ``formal/sby/m13.sby`` is a miter from reset instead.
+``run_proofs.sh`` plants the mutant of the table's row in a copy of
+``ina_commit.sv`` under the build folder, with the module renamed, and the
+harness drives the design and the copy from the same inputs, at two flows and
+four slots, and asserts that their outputs are equal in every cycle after
+reset. The lemmas that close the induction say that both copies hold the same
+state, except that the mutated register may differ while C3 is empty. The
+proof is unbounded, by k-induction at depth 1. Without the lemmas, k-induction
+at depth 12 failed on unreachable states in which the copies differ, and PDR
+had not finished after about seven minutes. The job runs in ``make formal``,
+and alone with ``formal/sby/run_proofs.sh DIR m13``. The follow-up table
+records m13 as equivalent with this job. A copy with another reset value
+changed, that of the stamp counter, fails the same miter one cycle after
+reset.
 
 Coverage
 --------
@@ -266,8 +358,9 @@ register select cases in the control unit and of the ingress entry state.
 The one line point that is missed is the saturation of an event counter at
 0xFFFFFFFF, which takes 2^32 events of one kind and no register can preload a
 counter. It stays in the figures because the design can reach it, and it
-leaves the counter file at 90.0% of its lines. Every other RTL file is at
-100%. All 215 bins of the 20 covergroups were hit.
+leaves the counter file at 90.0% of its lines. The saturation is proved
+instead (section Counter rule proof). Every other RTL file is at 100%. All 215
+bins of the 20 covergroups were hit.
 
 The branch where a setup or teardown command is checked in the cycle in
 which a teardown releases its range was missed by every other test. The
