@@ -112,8 +112,10 @@ if [ "${1:-}" = --one ]; then
   result=survived
   detail="${note}$test gave $outcome"
 
-  # Follow-ups of a survivor: a further test, an eqy proof run in this folder
-  # (the design is in gold/rtl, the mutant in rtl), or a waiver
+  # Follow-ups of a survivor: a further test, a proof of equivalence, or a
+  # waiver. An eqy proof runs in this folder (the design is in gold/rtl, the
+  # mutant in rtl). A proof job of formal/sby plants its own copy of the mutant
+  # and starts both designs from reset, under that script's own time limit.
   if [ -f "$followup" ]; then
     while IFS=$'\t' read -r _ action argument; do
       case $action in
@@ -127,7 +129,13 @@ if [ "${1:-}" = --one ]; then
           fi
           ;;
         equivalent)
-          if (cd "$dir" && timeout "$limit" eqy -f -d eqy -j 1 "$argument") >"$dir/eqy.log" 2>&1; then
+          if [[ $argument == formal/sby/*.sby ]]; then
+            formal/sby/run_proofs.sh "$dir/proof" "$(basename "$argument" .sby)" \
+              >"$dir/proof.log" 2>&1
+          else
+            (cd "$dir" && timeout "$limit" eqy -f -d eqy -j 1 "$argument") >"$dir/eqy.log" 2>&1
+          fi
+          if [ $? -eq 0 ]; then
             result=equivalent
             detail="${note}proved by $argument"
           else
