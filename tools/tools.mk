@@ -26,3 +26,9 @@ check-tools:
 	@for tool in poppy gatesyn; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# Gate-level runs of a synthesized netlist from X: the start-from-X reset check
+# and the tests of a list. Arguments: netlist, RTL file list, test list and the
+# build folder. GATE_X_CYCLES sets the length of the reset check (200 cycles)
+# and GATE_TIMEOUT the wall-clock limit of each run (3,600 s).
+GATE_CMD ?= tools/gate.sh
