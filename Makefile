@@ -56,5 +56,13 @@ PNR_UNITS ?= ina_fp32_add ina_fp32_twosum ina_ctrl ina_sched ina_ingress ina_com
 pnr:
 	$(PNR_CMD) $(BUILD)/pnr $(PNR_UNITS)
 
+# Gate-level runs of the netlist of make synth, outside CI
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP)/$(TOP).v
+GATE_LIST ?= dv/tests/gate.list
+
+.PHONY: gate
+gate:
+	$(GATE_CMD) $(GATE_NETLIST) $(RTL_F) $(GATE_LIST) $(BUILD)/gate
+
 clean:
 	rm -rf $(BUILD)

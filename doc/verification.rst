@@ -367,3 +367,62 @@ which a teardown releases its range was missed by every other test. The
 ``cover_release`` test sweeps a refused command across the cycles around the
 release to reach it, and checks that both interrupts are set as the interface
 specification requires (section Concurrent events).
+
+Gate-level runs
+---------------
+
+``make gate`` runs the netlist of ``make synth`` in the simulator, outside CI.
+The netlist is simulated with the standard-cell simulation models of the
+ASAP7 PDK and our behavioural model of the register file macro, in four
+states and with nothing initialised, so every flop and every macro word starts
+at X. The testbench is built from ``dv/tb/ina_tb_gate.f``, which leaves out
+the RTL and its bound checkers, because they name internal signals that the
+flat netlist does not keep. The top-level testbench sees only the ports and
+needs no other change. The netlist is simulated without delays, so these runs
+check function and reset, not timing.
+
+Two kinds of run are made. The start-from-X reset check (``tb_reset_x``)
+holds ``rst_n`` low for six cycles with both lanes and the APB port idle,
+``m_axis_tready`` high and every data input at X. From the cycle in which
+``rst_n`` rises, and for 200 cycles, each of ``s0_axis_tready``,
+``s1_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
+``pslverr`` and ``irq`` must be 0 or 1. The first unknown value fails the
+check with the signal's name and the cycle. Then the tests of
+``dv/tests/gate.list`` run against the reference model with the same checks
+as in ``make test``. Its rows are copied from ``dv/tests/top.list``, with a
+limit of 50,000 cycles on the lockstep so that a livelock fails within
+minutes. The monitor also fails a test on an unknown result ``tvalid`` and on
+unknown bits in a result beat, which is where X from an unreset register or
+an unwritten macro word would show.
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make gate`` on the netlist of
+``make synth`` (644,749 cells, 288 of them macros).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - Result
+   * - ``reset_x``
+     - Every control output known in each of the 200 cycles from the release
+       of ``rst_n``
+   * - ``smoke``
+     - Passes, 6 results bit-exact to the model
+   * - ``lockstep_two``
+     - Passes, 4,000 contributions on eight flows with both lanes at 100%,
+       421 results bit-exact, lane ``tready`` never low, latency 37 to 48
+       cycles, the same figures as the RTL
+
+The check was shown to fail when it should, on scratch copies of the netlist.
+A flop of the egress's packet state left without reset made ``reset_x``
+report ``m_axis_tvalid`` unknown in cycle 4 after reset and made ``smoke``
+fail. An X forced onto the input of the ``irq`` output driver made
+``reset_x`` report ``irq`` unknown in cycle 0. ``smoke`` still passed on that
+copy, because the top-level testbench does not check that ``irq`` is known.
+
+Not run at gate level: the other tests of the list, the bound assertions,
+and any simulation of a routed netlist with its delays.
