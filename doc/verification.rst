@@ -399,7 +399,7 @@ Results
 ~~~~~~~
 
 The figures below were measured with ``make gate`` on the netlist of
-``make synth`` (644,749 cells, 288 of them macros).
+``make synth`` (644,279 cells, 288 of them macros).
 
 .. list-table::
    :header-rows: 1
