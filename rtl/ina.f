@@ -3,6 +3,7 @@ rtl/common/ina_reset_sync.sv
 rtl/common/ina_ram_1r1w.sv
 rtl/common/ina_shift_queue.sv
 rtl/fp/ina_fp32_pkg.sv
+rtl/fp/ina_fp32_align.sv
 rtl/fp/ina_fp32_add.sv
 rtl/fp/ina_fp32_twosum.sv
 rtl/ingress/ina_ingress.sv

@@ -29,12 +29,7 @@ module ina_fp32_add
   // The aligned fields are carry, significand, guard, round and sticky. The
   // smaller operand is already inverted for a subtraction.
   typedef struct packed {
-    logic               nan;
-    logic               infinity;
-    logic               sign;
-    logic               subtract;
-    logic [EXP_W-1:0]   exponent;
-    logic [SIG_W-1:0]   larger;
+    align_header_t      header;
     logic [ALIGN_W-1:0] smaller;
   } align_t;
 
@@ -57,66 +52,36 @@ module ina_fp32_add
     return leading_zeros({value, {(ZERO_COUNT_SPAN - CANCEL_W) {1'b1}}});
   endfunction
 
-  logic                 valid_s1;
-  logic                 valid_s2;
-  align_t               align_s0;
-  align_t               align_s1;
-  sum_t                 sum_s1;
-  sum_t                 sum_s2;
+  logic                        valid_s1;
+  logic                        valid_s2;
+  align_t                      align_s0;
+  align_t                      align_s1;
+  sum_t                        sum_s1;
+  sum_t                        sum_s2;
 
   // Stage 1: order and align
-  fp32_t                op_a_fields_s0;
-  fp32_t                op_b_fields_s0;
-  fp32_t                larger_s0;
-  logic                 a_larger_s0;
-  logic                 a_exponent_larger_s0;
-  logic                 b_exponent_larger_s0;
-  logic                 exponent_equal_s0;
-  logic                 a_nan_s0;
-  logic                 b_nan_s0;
-  logic                 a_inf_s0;
-  logic                 b_inf_s0;
-  logic                 a_subnormal_s0;
-  logic                 b_subnormal_s0;
-  logic   [    EXP_W:0] a_minus_b_s0;
-  logic   [    EXP_W:0] b_minus_a_s0;
-  logic   [  EXP_W-1:0] distance_s0;
-  logic                 distance_far_s0;
-  logic   [ALIGN_W-1:0] smaller_sig_s0;
-  logic                 smaller_nonzero_s0;
-  logic   [ALIGN_W-1:0] smaller_aligned_s0;
-  logic                 sticky_s0;
+  align_header_t               align_header_s0;
+  logic                        a_larger_s0;
+  logic                        b_exponent_larger_s0;
+  logic                        exponent_equal_s0;
+  logic          [  EXP_W-1:0] distance_s0;
+  logic                        distance_far_s0;
+  logic          [ALIGN_W-1:0] smaller_sig_s0;
+  logic                        smaller_nonzero_s0;
+  logic          [ALIGN_W-1:0] smaller_aligned_s0;
+  logic                        sticky_s0;
+
+  ina_fp32_align u_align (
+      .op_a_s0             (op_a_s0),
+      .op_b_s0             (op_b_s0),
+      .align_s0            (align_header_s0),
+      .a_larger_s0         (a_larger_s0),
+      .b_exponent_larger_s0(b_exponent_larger_s0),
+      .exponent_equal_s0   (exponent_equal_s0),
+      .distance_s0         (distance_s0)
+  );
 
   always_comb begin
-    op_a_fields_s0 = op_a_s0;
-    op_b_fields_s0 = op_b_s0;
-
-    // Operand classes
-    a_nan_s0 = (op_a_fields_s0.exponent == EXP_MAX) && (op_a_fields_s0.fraction != '0);
-    b_nan_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction != '0);
-    a_inf_s0 = (op_a_fields_s0.exponent == EXP_MAX) && (op_a_fields_s0.fraction == '0);
-    b_inf_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction == '0);
-    a_subnormal_s0 = op_a_fields_s0.exponent == '0;
-    b_subnormal_s0 = op_b_fields_s0.exponent == '0;
-
-    // Magnitude order
-    a_larger_s0 = at_least(op_a_s0[MAG_W-1:0], op_b_s0[MAG_W-1:0]);
-    larger_s0 = a_larger_s0 ? op_a_fields_s0 : op_b_fields_s0;
-
-    // Exponent distance
-    // A subnormal operand counts with exponent one, so the difference drops one
-    // when only the subtrahend is subnormal. The other case only occurs when the
-    // order picks the other difference.
-    a_minus_b_s0 = exponent_difference(op_a_fields_s0.exponent, op_b_fields_s0.exponent,
-                                       !(b_subnormal_s0 && !a_subnormal_s0));
-    b_minus_a_s0 = exponent_difference(op_b_fields_s0.exponent, op_a_fields_s0.exponent,
-                                       !(a_subnormal_s0 && !b_subnormal_s0));
-    a_exponent_larger_s0 = a_minus_b_s0[EXP_W];
-    b_exponent_larger_s0 = b_minus_a_s0[EXP_W];
-    distance_s0 = a_exponent_larger_s0 ? a_minus_b_s0[EXP_W-1:0] : b_minus_a_s0[EXP_W-1:0];
-    exponent_equal_s0 = effective_exponent(op_a_fields_s0.exponent) ==
-        effective_exponent(op_b_fields_s0.exponent);
-
     // Alignment with sticky
     // The shifter input is picked by the exponents alone, so the full magnitude
     // compare runs beside the shifter. With equal exponents nothing shifts, and
@@ -147,17 +112,12 @@ module ina_fp32_add
           significand(op_a_s0[MAG_W-1:0]);
     end
 
-    align_s0.nan = a_nan_s0 || b_nan_s0 || (a_inf_s0 && b_inf_s0 && (op_a_fields_s0.sign != op_b_fields_s0.sign));
-    align_s0.infinity = a_inf_s0 || b_inf_s0;
-    align_s0.sign = larger_s0.sign;
-    align_s0.subtract = op_a_fields_s0.sign != op_b_fields_s0.sign;
-    align_s0.exponent = effective_exponent(larger_s0.exponent);
-    align_s0.larger = {larger_s0.exponent != '0, larger_s0.fraction};
+    align_s0.header = align_header_s0;
 
     // Inverting the smaller operand here keeps the subtract flag, which would
     // otherwise fan out to every adder input, off the next stage.
     align_s0.smaller = {smaller_aligned_s0[ALIGN_W-1:1], smaller_aligned_s0[0] || sticky_s0} ^
-        {ALIGN_W{align_s0.subtract}};
+        {ALIGN_W{align_header_s0.subtract}};
   end
 
   // Stage 2: add
@@ -169,16 +129,17 @@ module ina_fp32_add
   logic third_s1;
 
   always_comb begin
-    sum_s1.nan = align_s1.nan;
-    sum_s1.infinity = align_s1.infinity;
-    sum_s1.sign = align_s1.sign;
-    sum_s1.subtract = align_s1.subtract;
-    sum_s1.exponent = align_s1.exponent;
-    sum_s1.total = {1'b0, align_s1.larger, GRS_W'(0)} + align_s1.smaller + ALIGN_W'(align_s1.subtract);
+    sum_s1.nan = align_s1.header.nan;
+    sum_s1.infinity = align_s1.header.infinity;
+    sum_s1.sign = align_s1.header.sign;
+    sum_s1.subtract = align_s1.header.subtract;
+    sum_s1.exponent = align_s1.header.exponent;
+    sum_s1.total = {1'b0, align_s1.header.larger, GRS_W'(0)} + align_s1.smaller +
+        ALIGN_W'(align_s1.header.subtract);
 
     carry_s1 = sum_s1.total[ALIGN_W-1];
-    second_s1 = sum_s1.total[ALIGN_W-2] || (align_s1.exponent == EXP_W'(1));
-    third_s1 = sum_s1.total[ALIGN_W-3] || (align_s1.exponent == EXP_W'(2));
+    second_s1 = sum_s1.total[ALIGN_W-2] || (align_s1.header.exponent == EXP_W'(1));
+    third_s1 = sum_s1.total[ALIGN_W-3] || (align_s1.header.exponent == EXP_W'(2));
     sum_s1.window_select = {!carry_s1 && !second_s1 && third_s1, !carry_s1 && second_s1, carry_s1};
   end
 

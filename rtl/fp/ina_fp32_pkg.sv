@@ -25,6 +25,17 @@ package ina_fp32_pkg;
     logic [FRAC_W-1:0] fraction;
   } fp32_t;
 
+  // Fields of an aligned pair that both cores share. The exponent is that of
+  // the larger operand, with a subnormal counted as one.
+  typedef struct packed {
+    logic             nan;
+    logic             infinity;
+    logic             sign;
+    logic             subtract;
+    logic [EXP_W-1:0] exponent;
+    logic [SIG_W-1:0] larger;
+  } align_header_t;
+
   function automatic logic [EXP_W-1:0] effective_exponent(input logic [EXP_W-1:0] exponent);
     return (exponent == '0) ? EXP_W'(1) : exponent;
   endfunction

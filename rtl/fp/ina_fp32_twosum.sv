@@ -84,75 +84,37 @@ module ina_fp32_twosum
     return leading_zeros({value, {(ZERO_COUNT_SPAN - TAIL_W) {1'b1}}});
   endfunction
 
-  logic                 valid_s1;
-  logic                 valid_s2;
-  logic                 valid_s3;
-  align_t               align_s0;
-  align_t               align_s1;
-  sum_t                 sum_s1;
-  sum_t                 sum_s2;
-  round_t               round_s2;
-  round_t               round_s3;
+  logic                        valid_s1;
+  logic                        valid_s2;
+  logic                        valid_s3;
+  align_t                      align_s0;
+  align_t                      align_s1;
+  sum_t                        sum_s1;
+  sum_t                        sum_s2;
+  round_t                      round_s2;
+  round_t                      round_s3;
 
   // Stage 1: order and align
-  fp32_t                op_a_fields_s0;
-  fp32_t                op_b_fields_s0;
-  fp32_t                larger_s0;
-  fp32_t                smaller_s0;
-  logic                 a_larger_s0;
-  logic                 a_exponent_larger_s0;
-  logic                 b_exponent_larger_s0;
-  logic                 exponent_equal_s0;
-  logic                 a_nan_s0;
-  logic                 b_nan_s0;
-  logic                 a_inf_s0;
-  logic                 b_inf_s0;
-  logic                 a_subnormal_s0;
-  logic                 b_subnormal_s0;
-  logic   [    EXP_W:0] a_minus_b_s0;
-  logic   [    EXP_W:0] b_minus_a_s0;
-  logic   [  EXP_W-1:0] distance_s0;
-  logic   [EXACT_W-1:0] smaller_sig_s0;
-  logic   [EXACT_W-1:0] smaller_aligned_s0;
+  align_header_t               align_header_s0;
+  fp32_t                       smaller_s0;
+  logic                        a_larger_s0;
+  logic                        b_exponent_larger_s0;
+  logic                        exponent_equal_s0;
+  logic          [  EXP_W-1:0] distance_s0;
+  logic          [EXACT_W-1:0] smaller_sig_s0;
+  logic          [EXACT_W-1:0] smaller_aligned_s0;
+
+  ina_fp32_align u_align (
+      .op_a_s0             (op_a_s0),
+      .op_b_s0             (op_b_s0),
+      .align_s0            (align_header_s0),
+      .a_larger_s0         (a_larger_s0),
+      .b_exponent_larger_s0(b_exponent_larger_s0),
+      .exponent_equal_s0   (exponent_equal_s0),
+      .distance_s0         (distance_s0)
+  );
 
   always_comb begin
-    op_a_fields_s0 = op_a_s0;
-    op_b_fields_s0 = op_b_s0;
-
-    // Operand classes
-    a_nan_s0 = (op_a_fields_s0.exponent == EXP_MAX) && (op_a_fields_s0.fraction != '0);
-    b_nan_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction != '0);
-    a_inf_s0 = (op_a_fields_s0.exponent == EXP_MAX) && (op_a_fields_s0.fraction == '0);
-    b_inf_s0 = (op_b_fields_s0.exponent == EXP_MAX) && (op_b_fields_s0.fraction == '0);
-    a_subnormal_s0 = op_a_fields_s0.exponent == '0;
-    b_subnormal_s0 = op_b_fields_s0.exponent == '0;
-
-    // Magnitude order
-    a_larger_s0 = at_least(op_a_s0[MAG_W-1:0], op_b_s0[MAG_W-1:0]);
-    larger_s0 = a_larger_s0 ? op_a_fields_s0 : op_b_fields_s0;
-    smaller_s0 = a_larger_s0 ? op_b_fields_s0 : op_a_fields_s0;
-
-    // Exponent distance
-    // A subnormal operand counts with exponent one, so the difference drops one
-    // when only the subtrahend is subnormal. The other case only occurs when the
-    // order picks the other difference.
-    a_minus_b_s0 = exponent_difference(op_a_fields_s0.exponent, op_b_fields_s0.exponent,
-                                       !(b_subnormal_s0 && !a_subnormal_s0));
-    b_minus_a_s0 = exponent_difference(op_b_fields_s0.exponent, op_a_fields_s0.exponent,
-                                       !(a_subnormal_s0 && !b_subnormal_s0));
-    a_exponent_larger_s0 = a_minus_b_s0[EXP_W];
-    b_exponent_larger_s0 = b_minus_a_s0[EXP_W];
-    distance_s0 = a_exponent_larger_s0 ? a_minus_b_s0[EXP_W-1:0] : b_minus_a_s0[EXP_W-1:0];
-    exponent_equal_s0 = effective_exponent(op_a_fields_s0.exponent) ==
-        effective_exponent(op_b_fields_s0.exponent);
-
-    align_s0.nan = a_nan_s0 || b_nan_s0 || (a_inf_s0 && b_inf_s0 && (op_a_fields_s0.sign != op_b_fields_s0.sign));
-    align_s0.infinity = a_inf_s0 || b_inf_s0;
-    align_s0.sign = larger_s0.sign;
-    align_s0.subtract = op_a_fields_s0.sign != op_b_fields_s0.sign;
-    align_s0.exponent = effective_exponent(larger_s0.exponent);
-    align_s0.larger = {larger_s0.exponent != '0, larger_s0.fraction};
-
     // Exact alignment
     // The shifter input is picked by the exponents alone, as in the adder, and
     // the magnitude compare only picks between the unshifted operands of equal
@@ -171,12 +133,24 @@ module ina_fp32_twosum
     // one, so s is the larger operand and e is the smaller one unchanged. The
     // shifter may leave part of the smaller operand in the low bits, which
     // changes no rounded sum, and the error is replaced.
+    smaller_s0 = a_larger_s0 ? op_b_s0 : op_a_s0;
     align_s0.distant = distance_s0 >= EXP_W'(DISTANT_MIN);
     align_s0.distant_err = (smaller_s0[MAG_W-1:0] == '0) ? FP32_NEG_ZERO : smaller_s0;
 
+    // Header fields
+    // They are copied one by one so that the distant fields keep their place
+    // among them in the register. Synthesis maps a reordered register to a
+    // different netlist, whose timing and layout would have to be redone.
+    align_s0.nan = align_header_s0.nan;
+    align_s0.infinity = align_header_s0.infinity;
+    align_s0.sign = align_header_s0.sign;
+    align_s0.subtract = align_header_s0.subtract;
+    align_s0.exponent = align_header_s0.exponent;
+    align_s0.larger = align_header_s0.larger;
+
     // Inverting the smaller operand here keeps the subtract flag, which would
     // otherwise fan out to every adder input, off the next stage.
-    align_s0.smaller = smaller_aligned_s0 ^ {EXACT_W{align_s0.subtract}};
+    align_s0.smaller = smaller_aligned_s0 ^ {EXACT_W{align_header_s0.subtract}};
   end
 
   // Stage 2: exact add

@@ -1,5 +1,6 @@
 rtl/common/ina_pkg.sv
 rtl/fp/ina_fp32_pkg.sv
+rtl/fp/ina_fp32_align.sv
 rtl/fp/ina_fp32_add.sv
 rtl/fp/ina_fp32_twosum.sv
 rtl/fp/ina_fp32_add_chk.sv
