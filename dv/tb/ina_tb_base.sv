@@ -41,16 +41,7 @@ typedef enum int {
 } result_kind_e;
 
 // Host fp32 arithmetic
-import "DPI-C" function int unsigned ina_dpi_fp32_add(
-  input int unsigned a,
-  input int unsigned b
-);
-import "DPI-C" function void ina_dpi_fp32_twosum(
-  input  int unsigned a,
-  input  int unsigned b,
-  output int unsigned s,
-  output int unsigned e
-);
+`include "ina_fp32_dpi.svh"
 
 function automatic fp32_t fp32_add(fp32_t a, fp32_t b);
   return fp32_t'(ina_dpi_fp32_add(a, b));

@@ -1,3 +1,4 @@
++incdir+dv/model
 rtl/common/ina_pkg.sv
 rtl/fp/ina_fp32_pkg.sv
 rtl/fp/ina_fp32_align.sv

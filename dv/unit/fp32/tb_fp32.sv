@@ -1,16 +1,7 @@
 // Unit testbench of the fp32 adder and TwoSum cores against the host model
 module tb_fp32;
 
-  import "DPI-C" function int unsigned ina_dpi_fp32_add(
-    input int unsigned a,
-    input int unsigned b
-  );
-  import "DPI-C" function void ina_dpi_fp32_twosum(
-    input  int unsigned a,
-    input  int unsigned b,
-    output int unsigned s,
-    output int unsigned e
-  );
+  `include "ina_fp32_dpi.svh"
 
   localparam int unsigned FP_W = 32;
   localparam int unsigned ADD_LAT = 3;
