@@ -7,16 +7,15 @@ typedef enum int {
   ACCESS_WO
 } register_access_e;
 
-// Status codes of CMD_STATUS as software reads them
-typedef enum int {
-  STATUS_OK      = 0,
-  STATUS_BUSY    = 1,
-  STATUS_WINDOW  = 2,
-  STATUS_RANGE   = 3,
-  STATUS_OVERLAP = 4,
-  STATUS_MASK    = 5,
-  STATUS_STATE   = 6
-} command_status_e;
+// The control tests name the CMD_STATUS codes after the register rather than the setup
+typedef setup_status_e command_status_e;
+localparam command_status_e STATUS_OK = SETUP_OK;
+localparam command_status_e STATUS_BUSY = SETUP_BUSY;
+localparam command_status_e STATUS_WINDOW = SETUP_WINDOW;
+localparam command_status_e STATUS_RANGE = SETUP_RANGE;
+localparam command_status_e STATUS_OVERLAP = SETUP_OVERLAP;
+localparam command_status_e STATUS_MASK = SETUP_MASK;
+localparam command_status_e STATUS_STATE = SETUP_STATE;
 
 localparam int unsigned INT_BIT_OP_DONE = 0;
 localparam int unsigned INT_BIT_OP_ERROR = 1;
@@ -85,36 +84,24 @@ function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] new_
 endfunction
 
 function automatic string status_name(int unsigned code);
-  command_status_e status;
-  if (code > 6) return $sformatf("code %0d", code);
-  status = command_status_e'(code);
+  setup_status_e status;
+  if (code > int'(SETUP_STATE)) return $sformatf("code %0d", code);
+  status = setup_status_e'(code);
   return status.name();
 endfunction
 
-// The model's setup outcome as the status code the specification gives it
-function automatic int unsigned status_of_setup(setup_status_e outcome);
-  case (outcome)
-    SETUP_OK: return STATUS_OK;
-    SETUP_BUSY: return STATUS_BUSY;
-    SETUP_WINDOW: return STATUS_WINDOW;
-    SETUP_RANGE: return STATUS_RANGE;
-    SETUP_OVERLAP: return STATUS_OVERLAP;
-    SETUP_MASK: return STATUS_MASK;
-    default: return STATUS_STATE;
-  endcase
-endfunction
+// The control tests keep their own scoreboard and counts, so this register layer has no
+// monitor or scoreboard, and never checks the counters itself.
+class ina_ctrl_port extends ina_registers;
+  localparam int unsigned WAIT_LIMIT = 16;
 
-class ina_ctrl_port;
   virtual ina_apb_if vif;
-  ina_model model;
   ina_register_map map;
-
-  // Rising edge of the latest access phase, in testbench cycles
-  longint unsigned access_cycle;
-  int unsigned wait_limit = 16;
-  bit expect_no_wait = 1;
   int unsigned poll_limit = 4000;
-  longint unsigned accesses;
+
+  // The tests set expect_no_wait and read access_cycle here, and access passes them on
+  bit expect_no_wait = 1;
+  longint unsigned access_cycle;
 
   // Interrupt line, sampled on every rising edge, and the number of that edge
   longint unsigned irq_rises[$];
@@ -122,19 +109,24 @@ class ina_ctrl_port;
   longint unsigned last_edge;
 
   function new(virtual ina_apb_if vif, ina_model model);
+    super.new(null, model, null, null);
     this.vif = vif;
-    this.model = model;
+    apb = new(vif);
+    apb.wait_limit = WAIT_LIMIT;
+    apb.read_noise = 1;
     map = new();
   endfunction
 
   task drive_idle();
-    vif.psel = 1'b0;
-    vif.penable = 1'b0;
-    vif.pwrite = 1'b0;
-    vif.paddr = 'x;
-    vif.pwdata = 'x;
-    vif.pstrb = 'x;
-    vif.pprot = 'x;
+    apb.drive_idle();
+  endtask
+
+  // Bounded access phase, no wait states expected
+  virtual task access(input bit write, input bit [11:0] address, input bit [31:0] write_data,
+                      input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
+    apb.expect_no_wait = expect_no_wait;
+    apb.access(write, address, write_data, strobe, read_data, error);
+    access_cycle = apb.access_cycle;
   endtask
 
   task watch_irq();
@@ -151,61 +143,12 @@ class ina_ctrl_port;
     return 0;
   endfunction
 
-  // Setup phase, then access phase until pready, from a falling edge to a falling edge
-  task access (input bit write, input bit [11:0] address, input bit [31:0] write_data, input bit [3:0] strobe,
-               output bit [31:0] read_data, output bit error);
-    int unsigned waits = 0;
-    vif.psel = 1'b1;
-    vif.penable = 1'b0;
-    vif.pwrite = write;
-    vif.paddr = address;
-    vif.pwdata = write ? write_data : 32'($urandom);
-    vif.pstrb = write ? strobe : 4'h0;
-    vif.pprot = 3'($urandom);
-    @(negedge vif.clk);
-    vif.penable = 1'b1;
-    forever begin
-      @(posedge vif.clk);
-      if (vif.pready === 1'b1 || waits == wait_limit) break;
-      waits++;
-    end
-    access_cycle = tb_cycle;
-    read_data = vif.prdata;
-    error = vif.pslverr === 1'b1;
-    if (vif.pready !== 1'b1)
-      ina_report::fail($sformatf("APB %s of %03h: no pready after %0d cycles", write ? "write" : "read", address, waits
-                       ));
-    else if (waits != 0 && expect_no_wait)
-      ina_report::fail($sformatf("APB %s of %03h took %0d wait states", write ? "write" : "read", address, waits));
-    if (!write && $isunknown(vif.prdata))
-      ina_report::fail($sformatf("APB read of %03h returned unknown bits %08h", address, vif.prdata));
-    if ($isunknown(vif.pslverr)) ina_report::fail($sformatf("APB pslverr unknown at %03h", address));
-    accesses++;
-    tb_progress++;
-    @(negedge vif.clk);
-    drive_idle();
-  endtask
-
-  task write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
-    bit [31:0] unused;
-    bit error;
-    access (1'b1, address, data, strobe, unused, error);
-    if (error)
-      ina_report::fail($sformatf("APB write %03h = %08h strobe %04b answered with pslverr", address, data, strobe));
-  endtask
-
   task write_refused(bit [11:0] address, bit [31:0] data, bit [3:0] strobe, string what);
     bit [31:0] unused;
     bit error;
     access (1'b1, address, data, strobe, unused, error);
     ina_report::check(error, $sformatf(
                       "%s: write %03h = %08h strobe %04b accepted, expected pslverr", what, address, data, strobe));
-  endtask
-
-  task read(input bit [11:0] address, output bit [31:0] data);
-    bit error;
-    access (1'b0, address, 32'h0, 4'h0, data, error);
-    if (error) ina_report::fail($sformatf("APB read %03h answered with pslverr", address));
   endtask
 
   task read_check(bit [11:0] address, bit [31:0] expected, string what);
@@ -239,16 +182,6 @@ class ina_ctrl_port;
     @(negedge vif.clk);
   endtask
 
-  // Staging registers and command
-  task stage(ina_flow_config settings);
-    write(REG_CFG_BASE, settings.base);
-    write(REG_CFG_LOG2_WINDOW, settings.log2_window);
-    write(REG_CFG_MASK_LO, settings.mask[31:0]);
-    write(REG_CFG_MASK_HI, settings.mask[63:32]);
-    write(REG_CFG_GROUP_TAG, settings.group_tag);
-    write(REG_CFG_START, settings.start);
-  endtask
-
   task command_write(input int unsigned op, input int flow, output bit error);
     bit [31:0] unused;
     access (1'b1, REG_CMD, (op << 8) | (flow & 32'h3F), 4'hF, unused, error);
@@ -276,7 +209,7 @@ class ina_ctrl_port;
       code = '1;
       return;
     end
-    expected = status_of_setup(model.setup(flow, settings));
+    expected = int'(model.setup(flow, settings));
     wait_idle(value);
     code = value[18:16];
     ina_report::check(
@@ -298,7 +231,7 @@ class ina_ctrl_port;
   task setup_ok(int flow, ina_flow_config settings);
     int unsigned code;
     setup(flow, settings, code);
-    if (code != STATUS_OK)
+    if (code != SETUP_OK)
       ina_report::fail($sformatf("setup of flow %0d (%s) refused with %s", flow, settings.describe(), status_name(code)
                        ));
   endtask
@@ -314,7 +247,7 @@ class ina_ctrl_port;
       code = '1;
       return;
     end
-    expected = model.teardown(flow, tb_cycle) ? STATUS_OK : STATUS_STATE;
+    expected = model.teardown(flow, tb_cycle) ? SETUP_OK : SETUP_STATE;
     wait_idle(value);
     code = value[18:16];
     ina_report::check(

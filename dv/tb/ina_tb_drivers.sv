@@ -106,6 +106,15 @@ class ina_apb_driver;
   virtual ina_apb_if vif;
   longint unsigned   accesses;
 
+  // Wait states before a missing pready fails, or zero to wait without a bound
+  int unsigned       wait_limit;
+  bit                expect_no_wait;
+  // Reads drive random pwdata instead of unknown bits
+  bit                read_noise;
+
+  // Rising edge of the latest access phase, in testbench cycles
+  longint unsigned   access_cycle;
+
   function new(virtual ina_apb_if vif);
     this.vif = vif;
   endfunction
@@ -120,21 +129,35 @@ class ina_apb_driver;
     vif.pprot = 'x;
   endtask
 
-  // Called on a falling edge, returns on a falling edge
+  // Setup phase, then access phase until pready, from a falling edge to a falling edge
   task access (input bit write, input bit [11:0] address, input bit [31:0] write_data,
-               output bit [31:0] read_data, output bit error, input bit [3:0] strobe = 4'hF);
+               input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
+    string kind = write ? "write" : "read";
+    int unsigned waits = 0;
     vif.psel = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite = write;
     vif.paddr = address;
-    vif.pwdata = write ? write_data : 'x;
+    if (write) vif.pwdata = write_data;
+    else if (read_noise) vif.pwdata = 32'($urandom);
+    else vif.pwdata = 'x;
     vif.pstrb = write ? strobe : 4'h0;
     vif.pprot = 3'($urandom);
     @(negedge vif.clk);
     vif.penable = 1'b1;
-    do @(posedge vif.clk); while (vif.pready !== 1'b1);
+    forever begin
+      @(posedge vif.clk);
+      if (vif.pready === 1'b1 || (wait_limit != 0 && waits == wait_limit)) break;
+      waits++;
+    end
+    access_cycle = tb_cycle;
     read_data = vif.prdata;
     error = vif.pslverr === 1'b1;
+    if (vif.pready !== 1'b1)
+      ina_report::fail($sformatf("APB %s of %03h: no pready after %0d cycles", kind, address, waits
+                       ));
+    else if (waits != 0 && expect_no_wait)
+      ina_report::fail($sformatf("APB %s of %03h took %0d wait states", kind, address, waits));
     if (!write && $isunknown(vif.prdata))
       ina_report::fail($sformatf("APB read of %03h returned unknown bits %08h", address, vif.prdata
                        ));
@@ -149,10 +172,10 @@ class ina_apb_driver;
   task write(input bit [11:0] address, input bit [31:0] data, output bit error,
              input bit [3:0] strobe = 4'hF);
     bit [31:0] unused;
-    access (1'b1, address, data, unused, error, strobe);
+    access (1'b1, address, data, strobe, unused, error);
   endtask
 
   task read(input bit [11:0] address, output bit [31:0] data, output bit error);
-    access (1'b0, address, '0, data, error);
+    access (1'b0, address, '0, 4'h0, data, error);
   endtask
 endclass

@@ -50,6 +50,7 @@ function automatic string drop_reason_name(int reason);
   endcase
 endfunction
 
+// Command status codes, as CMD_STATUS reports them
 typedef enum int {
   SETUP_OK      = 0,
   SETUP_BUSY    = 1,

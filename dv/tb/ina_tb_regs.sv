@@ -57,16 +57,24 @@ class ina_registers;
     this.scoreboard = scoreboard;
   endfunction
 
-  task write(bit [11:0] address, bit [31:0] data);
+  // Every transfer of the layer, so that the control port can time it
+  virtual task access (input bit write, input bit [11:0] address, input bit [31:0] write_data,
+                       input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
+    apb.access(write, address, write_data, strobe, read_data, error);
+  endtask
+
+  task write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
+    bit [31:0] unused;
     bit error;
-    apb.write(address, data, error);
-    ina_report::check(!error, $sformatf("APB write %03h = %08h answered with pslverr", address, data
-                      ));
+    access (1'b1, address, data, strobe, unused, error);
+    ina_report::check(
+        !error, $sformatf(
+        "APB write %03h = %08h strobe %04b answered with pslverr", address, data, strobe));
   endtask
 
   task read(input bit [11:0] address, output bit [31:0] data);
     bit error;
-    apb.read(address, data, error);
+    access (1'b0, address, 32'h0, 4'h0, data, error);
     ina_report::check(!error, $sformatf("APB read %03h answered with pslverr", address));
   endtask
 
