@@ -28,6 +28,7 @@ package ina_tb_pkg;
   `include "ina_tb_ctrl_logs.sv"
   `include "ina_tb_tests_ctrl.sv"
   `include "ina_tb_tests.sv"
+  `include "ina_tb_tests_directed.sv"
   `include "ina_tb_tests_loss.sv"
   `include "ina_tb_tests_cover.sv"
   `include "ina_tb_tests_models.sv"

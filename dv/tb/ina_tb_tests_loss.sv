@@ -3,10 +3,12 @@
 `include "ina_tb_loss_generator.sv"
 `include "ina_tb_loss_ledger.sv"
 
-class ina_loss_tests extends ina_tests;
+class ina_loss_tests extends ina_directed_tests;
+  // Bound of a wait for expected packets, in cycles
+  localparam int unsigned RESULT_WAIT = 4000;
+
   ina_loss_generator generator;
   ina_loss_ledger ledger;
-  int unsigned wait_limit = 20000;
 
   // Copies of one frame on both lanes in the same cycle
   bit copies_running;
@@ -15,7 +17,7 @@ class ina_loss_tests extends ina_tests;
 
   function new(ina_env environment);
     ina_packet_listener kept[$];
-    super.new(environment);
+    super.new(environment, 20000);
     generator = new();
     foreach (env.scoreboard.listeners[i]) begin
       if (env.scoreboard.listeners[i] != env.generator.listener) kept.push_back(env.scoreboard.listeners[i]);
@@ -41,36 +43,6 @@ class ina_loss_tests extends ina_tests;
       default: ina_report::fail($sformatf("unknown test %s", name));
     endcase
     ledger.final_check();
-  endtask
-
-  // Waits with a bound
-  task wait_lanes_bounded(string what);
-    longint unsigned start = tb_cycle;
-    while (!env.lanes_idle()) begin
-      if (tb_cycle - start > wait_limit) begin
-        ina_report::fail($sformatf("%s: lanes still busy after %0d cycles", what, wait_limit));
-        return;
-      end
-      cycles(1);
-    end
-  endtask
-
-  task wait_expected(string what, int unsigned limit = 4000);
-    longint unsigned start;
-    wait_lanes_bounded(what);
-    start = tb_cycle;
-    while (env.scoreboard.outstanding != 0) begin
-      if (tb_cycle - start > limit) begin
-        ina_report::fail($sformatf(
-                         "%s: %0d expected packets still missing %0d cycles after the last frame",
-                         what,
-                         env.scoreboard.outstanding,
-                         limit
-                         ));
-        return;
-      end
-      cycles(1);
-    end
   endtask
 
   // Frame helpers
@@ -345,20 +317,20 @@ class ina_loss_tests extends ina_tests;
       frames[r].values[63] = r == 0 ? FP32_POS_INF : r == 1 ? FP32_NEG_INF : frames[r].values[63];
       commit_expect(frames[r], r % 2, r == 2 ? OUTCOME_COMPLETE : OUTCOME_NEW, "first generation");
     end
-    wait_expected("result of an invalid sum");
+    wait_expected("result of an invalid sum", RESULT_WAIT);
     expect_model_invalid(flow_a, s, 1, "inf - inf sets invalid");
     commit_expect(frames[1].copy(), 0, OUTCOME_RETRANSMIT, "retransmit before reuse");
-    wait_expected("re-send before reuse");
+    wait_expected("re-send before reuse", RESULT_WAIT);
     commit_expect(frames[2].copy(), 1, OUTCOME_RETRANSMIT, "second retransmit before reuse");
-    wait_expected("second re-send before reuse");
+    wait_expected("second re-send before reuse", RESULT_WAIT);
 
     // Retransmit after the slot is reused by seq + W
     commit_expect(frame_of(flow_a, s + 2, 0), 0, OUTCOME_NEW, "reuse of the slot");
     commit_expect(frame_of(flow_a, s + 2, 2), 1, OUTCOME_NEW, "reuse of the slot");
     commit_expect(frames[1].copy(), 1, OUTCOME_RETRANSMIT, "retransmit after reuse");
-    wait_expected("re-send of the previous generation");
+    wait_expected("re-send of the previous generation", RESULT_WAIT);
     commit_expect(frame_of(flow_a, s + 2, 1), 0, OUTCOME_COMPLETE, "next generation");
-    wait_expected("result of the next generation");
+    wait_expected("result of the next generation", RESULT_WAIT);
 
     // Late copies once the next generation has completed
     commit_expect(frames[0].copy(), 0, OUTCOME_STALE, "late retransmit after the next generation");
@@ -371,7 +343,7 @@ class ina_loss_tests extends ina_tests;
     commit_expect(frame.copy(), 1, OUTCOME_DUPLICATE, "duplicate in an active slot");
     commit_expect(frame_of(flow_a, s + 1, 2), 1, OUTCOME_NEW, "active slot");
     commit_expect(frame_of(flow_a, s + 1, 1), 0, OUTCOME_COMPLETE, "active slot");
-    wait_expected("result after a duplicate");
+    wait_expected("result after a duplicate", RESULT_WAIT);
     expect_drops("duplicate");
 
     // A bad frame that would have completed the mask
@@ -387,13 +359,13 @@ class ina_loss_tests extends ina_tests;
       else send_pair(frame, bad_copy(frame), "good copy on lane 0, bad on lane 1");
       check_outcome(order, bad_copy(frame), OUTCOME_BAD, "bad copy of the completing frame");
       check_outcome(1 - order, frame, OUTCOME_COMPLETE, "good copy of the completing frame");
-      wait_expected("result of a pair with one bad copy");
+      wait_expected("result of a pair with one bad copy", RESULT_WAIT);
     end
     expect_drops("bad frames");
 
     directed_wrap(flow_b, b);
     expect_drops("sequence wrap");
-    wait_expected("end of the directed cases");
+    wait_expected("end of the directed cases", RESULT_WAIT);
     cycles(20);
     env.registers.check_counters();
   endtask
@@ -410,7 +382,7 @@ class ina_loss_tests extends ina_tests;
     ina_report::check(env.monitor.result_beats == packets_before && !ledger.has_result(flow, q), $sformatf(
                       "flow %0d seq %0d: a result left after a bad completing frame", flow, q));
     commit_expect(frame, 0, OUTCOME_COMPLETE, "good copy after a bad frame");
-    wait_expected("result after the good copy");
+    wait_expected("result after the good copy", RESULT_WAIT);
 
     // Short and long frames that would have completed the mask
     for (int r = 0; r < 3; r++) commit_expect(frame_of(flow, q + 1, r), r % 2, OUTCOME_NEW, "before a malformed frame");
@@ -428,7 +400,7 @@ class ina_loss_tests extends ina_tests;
     ina_report::check(env.monitor.result_beats == packets_before && !ledger.has_result(flow, q + 1), $sformatf(
                       "flow %0d seq %0d: a result left after a malformed completing frame", flow, q + 1));
     commit_expect(frame, 1, OUTCOME_COMPLETE, "good copy after malformed frames");
-    wait_expected("result after malformed frames");
+    wait_expected("result after malformed frames", RESULT_WAIT);
   endtask
 
   // Window of four sequences starting two below the wrap at 2^24
@@ -448,16 +420,16 @@ class ina_loss_tests extends ina_tests;
         commit_expect(frames[seq][r], (k + r) % 2, r == 1 ? OUTCOME_COMPLETE : OUTCOME_NEW, "window across the wrap");
       end
     end
-    wait_expected("results across the wrap");
+    wait_expected("results across the wrap", RESULT_WAIT);
 
     // Reuse and a retransmit across the wrap
     commit_expect(frame_of(flow, 24'h000002, 0), 0, OUTCOME_NEW, "reuse across the wrap");
     commit_expect(frame_of(flow, 24'h000003, 0), 1, OUTCOME_NEW, "reuse across the wrap");
     commit_expect(frames[24'hFFFFFF][1].copy(), 0, OUTCOME_RETRANSMIT, "retransmit across the wrap");
-    wait_expected("re-send across the wrap");
+    wait_expected("re-send across the wrap", RESULT_WAIT);
     commit_expect(frame_of(flow, 24'h000002, 1), 1, OUTCOME_COMPLETE, "reuse across the wrap");
     commit_expect(frame_of(flow, 24'h000003, 1), 0, OUTCOME_COMPLETE, "reuse across the wrap");
-    wait_expected("second window across the wrap");
+    wait_expected("second window across the wrap", RESULT_WAIT);
     commit_expect(frames[24'hFFFFFF][0].copy(), 1, OUTCOME_STALE, "late copy across the wrap");
 
     // Too new and stale around an active and a done slot
@@ -466,7 +438,7 @@ class ina_loss_tests extends ina_tests;
     commit_expect(frames[24'h000000][1].copy(), 0, OUTCOME_RETRANSMIT, "retransmit of the previous generation");
     commit_expect(frame_of(flow, 24'hFFFFFC, 1), 1, OUTCOME_STALE, "two windows back");
     commit_expect(frame_of(flow, 24'h000004, 1), 0, OUTCOME_COMPLETE, "slot 0");
-    wait_expected("slot 0 after the wrap");
+    wait_expected("slot 0 after the wrap", RESULT_WAIT);
     commit_expect(frame_of(flow, 24'h00000C, 0), 1, OUTCOME_TOO_NEW, "two windows ahead of a done slot");
     commit_expect(frame_of(flow, 24'h7FFFFD, 0), 0, OUTCOME_TOO_NEW, "largest positive distance");
     commit_expect(frame_of(flow, 24'h800001, 1), 1, OUTCOME_STALE, "distance of -2^23");
@@ -602,7 +574,7 @@ class ina_loss_tests extends ina_tests;
       originals[r] = frame_of(flow_wide, s, r);
       send(originals[r], r % 2);
     end
-    wait_expected("first result of the wide flow");
+    wait_expected("first result of the wide flow", RESULT_WAIT);
 
     // One result stuck on the port, then 64 retransmits
     env.result_ready.ready_percent = 0;
@@ -671,7 +643,7 @@ class ina_loss_tests extends ina_tests;
     while (!generator.finished() && tb_cycle - start < wait_limit) cycles(1);
     ina_report::check(generator.finished(), "workers of the other flows still lack results");
     generator.running = 0;
-    wait_expected("end of the storm");
+    wait_expected("end of the storm", RESULT_WAIT);
     cycles(100);
     ledger.report_latency();
 

@@ -18,14 +18,13 @@ class ina_model_packet_log extends ina_packet_listener;
   endfunction
 endclass
 
-class ina_model_tests extends ina_tests;
+class ina_model_tests extends ina_directed_tests;
   localparam int unsigned LANE_FRAMES = 4;
   localparam seq_t SEQ_TOP = 24'hFFFFFF;
+  localparam int unsigned RESULT_WAIT = 1000;
 
   ina_model_commit_log commit_log;
   ina_model_packet_log packet_log;
-  int unsigned wait_limit = 4000;
-  int unsigned given_up;
   outcome_e timed_outcomes[$];
 
   // Completions that the result queue takes while the port is stalled
@@ -37,7 +36,7 @@ class ina_model_tests extends ina_tests;
   int unsigned resends_first;
 
   function new(ina_env environment);
-    super.new(environment);
+    super.new(environment, 4000);
     commit_log = new();
     packet_log = new();
     env.monitor.commit_listeners.push_back(commit_log);
@@ -67,38 +66,6 @@ class ina_model_tests extends ina_tests;
                        ));
     cycles(20);
     env.registers.check_counters();
-  endtask
-
-  // Bounded waits
-  task wait_lanes_bounded(string what);
-    longint unsigned start = tb_cycle;
-    while (!env.lanes_idle()) begin
-      if (tb_cycle - start > wait_limit) begin
-        ina_report::fail($sformatf("%s: lanes still busy after %0d cycles", what, wait_limit));
-        return;
-      end
-      cycles(1);
-    end
-  endtask
-
-  // A wait that times out stops the later ones from waiting for the same packets
-  task wait_expected(string what, int unsigned limit = 1000);
-    longint unsigned start;
-    wait_lanes_bounded(what);
-    start = tb_cycle;
-    while (env.scoreboard.outstanding > given_up) begin
-      if (tb_cycle - start > limit) begin
-        ina_report::fail($sformatf(
-                         "%s: %0d expected packets still missing %0d cycles after the last frame",
-                         what,
-                         env.scoreboard.outstanding - given_up,
-                         limit
-                         ));
-        given_up = env.scoreboard.outstanding;
-        return;
-      end
-      cycles(1);
-    end
   endtask
 
   task wait_lane_idle(int lane, string what);
@@ -340,7 +307,7 @@ class ina_model_tests extends ina_tests;
     int mark;
     int unsigned accepted;
     if (fill_flow < 0) setup_fill_flow();
-    wait_expected("before the queue measurement");
+    wait_expected("before the queue measurement", RESULT_WAIT);
     env.result_ready.ready_percent = 0;
     cycles(2);
     mark = commit_log.frames.size();
@@ -427,7 +394,7 @@ class ina_model_tests extends ina_tests;
             cycles(50);
             env.result_ready.ready_percent = 100;
           end
-          wait_expected(what);
+          wait_expected(what, RESULT_WAIT);
           compare_resend(flow, seq, 0, what);
           seq++;
           cases++;
@@ -477,7 +444,7 @@ class ina_model_tests extends ina_tests;
           earlier[r] = frame_with_flag(flow, q, r, cases % 2 == 0);
           send(earlier[r], r);
         end
-        wait_expected(what);
+        wait_expected(what, RESULT_WAIT);
         send_one(frame_with_flag(flow, q + 2, 0, cases % 2 == 1), 0, OUTCOME_NEW, what);
         cycles(10);
 
@@ -500,7 +467,7 @@ class ina_model_tests extends ina_tests;
           cycles(50);
           env.result_ready.ready_percent = 100;
         end
-        wait_expected(what);
+        wait_expected(what, RESULT_WAIT);
         compare_resend(flow, previous ? q : q + 2, 1, what);
         q = q + 4;
         cases++;
@@ -552,7 +519,7 @@ class ina_model_tests extends ina_tests;
             send_one(make_frame(flow, seq, ranks[1]), lane, OUTCOME_NEW, what);
             send_one(make_frame(flow, seq, ranks[2]), 1 - lane, OUTCOME_COMPLETE, what);
           end
-          wait_expected(what);
+          wait_expected(what, RESULT_WAIT);
         end
       end
       expect_counter_step(
@@ -599,7 +566,7 @@ class ina_model_tests extends ina_tests;
           send_timed(frames, lanes, ends, what);
           expect_outcome(offsets[o] == 0 && lane == 1 ? 1 : 0, OUTCOME_NEW, what);
           expect_outcome(offsets[o] == 0 && lane == 1 ? 0 : 1, OUTCOME_COMPLETE, what);
-          wait_expected(what);
+          wait_expected(what, RESULT_WAIT);
           seq++;
         end
       end
@@ -691,7 +658,7 @@ class ina_model_tests extends ina_tests;
 
         // An earlier generation leaves its sums in the slot's memory
         for (int r = 0; r < group; r++) send(make_frame(flow_b, b, r), r % 2);
-        wait_expected(what);
+        wait_expected(what, RESULT_WAIT);
 
         send_one(make_frame(flow_a, a, 0), 1, OUTCOME_NEW, what);
         cycles(20);
@@ -766,7 +733,7 @@ class ina_model_tests extends ina_tests;
         earlier[r] = make_frame(flow, q, r);
         send(earlier[r], r % 2);
       end
-      wait_expected(what);
+      wait_expected(what, RESULT_WAIT);
       send(make_frame(flow, q + 2, 0), 0);
       send(make_frame(flow, q + 2, 1), 1);
       wait_lanes_bounded(what);
@@ -783,7 +750,7 @@ class ina_model_tests extends ina_tests;
 
       // One cycle earlier the slot was still active and the copy is served
       expect_outcome(1, c < 0 ? OUTCOME_RETRANSMIT : OUTCOME_STALE, what);
-      wait_expected(what);
+      wait_expected(what, RESULT_WAIT);
       cycles(150);
       expect_counter_step(DROP_STALE, stale_before, c < 0 ? 0 : 1, what);
       if (c < 0) compare_resend(flow, q, 1, what);
@@ -793,7 +760,7 @@ class ina_model_tests extends ina_tests;
 
       // The stored result of q + 2 is unchanged
       send_one(make_frame(flow, q + 2, 0), 0, OUTCOME_RETRANSMIT, what);
-      wait_expected(what);
+      wait_expected(what, RESULT_WAIT);
       compare_resend(flow, q + 2, 0, what);
       q = q + 4;
     end
@@ -831,7 +798,7 @@ class ina_model_tests extends ina_tests;
           if (c % 2 == 1 && r < 2) make_invalid(earlier[r], r);
           send(earlier[r], r % 2);
         end
-        wait_expected(what);
+        wait_expected(what, RESULT_WAIT);
 
         frames = '{make_frame(flow, q + 2, 0), earlier[2].copy()};
         lanes  = '{1 - copy_lane, copy_lane};
@@ -845,13 +812,13 @@ class ina_model_tests extends ina_tests;
         send_timed(frames, lanes, ends, what);
         expect_outcome(0, OUTCOME_NEW, what);
         expect_outcome(1, OUTCOME_RETRANSMIT, what);
-        wait_expected(what);
+        wait_expected(what, RESULT_WAIT);
         compare_resend(flow, q, 2, what);
 
         // Rank 2 now holds the result and completes q + 2
         send_one(make_frame(flow, q + 2, 1), 1, OUTCOME_NEW, what);
         send_one(make_frame(flow, q + 2, 2), 0, OUTCOME_COMPLETE, what);
-        wait_expected(what);
+        wait_expected(what, RESULT_WAIT);
         q = q + 4;
       end
     end
@@ -896,7 +863,7 @@ class ina_model_tests extends ina_tests;
     send_one(make_frame(flow, s, 1), 1, OUTCOME_COMPLETE, "completion");
     send_one(make_frame(flow, s + 8, 0), 0, OUTCOME_TOO_NEW, "done slot, d = 2W");
     send_one(make_frame(flow, s - 4, 0), 1, OUTCOME_STALE, "done slot, d = -W");
-    wait_expected("illegal packets");
+    wait_expected("illegal packets", RESULT_WAIT);
     expect_counter_step(DROP_STALE, stale_before, 4, "illegal packets");
     expect_counter_step(DROP_TOO_NEW, too_new_before, 4, "illegal packets");
   endtask
@@ -927,19 +894,19 @@ class ina_model_tests extends ina_tests;
     send_one(last[1], 1, OUTCOME_NEW, "end of the window, past the wrap");
     send_one(top[1], 1, OUTCOME_COMPLETE, "start of the window");
     send_one(last[0], 0, OUTCOME_COMPLETE, "end of the window, past the wrap");
-    wait_expected("first window across the wrap");
+    wait_expected("first window across the wrap", RESULT_WAIT);
 
     // Reuse of the slot of 2^24 - 1 by seq 63
     send_one(make_frame(flow, 24'h00003F, 0), 0, OUTCOME_NEW, "reuse at d = 64 across the wrap");
     send_one(top[1].copy(), 1, OUTCOME_RETRANSMIT, "retransmit at d = -64 across the wrap");
     send_one(make_frame(flow, SEQ_TOP - 64, 1), 0, OUTCOME_STALE, "d = -128 across the wrap");
     send_one(make_frame(flow, 24'h00007F, 0), 1, OUTCOME_TOO_NEW, "d = 64 while active");
-    wait_expected("re-send across the wrap");
+    wait_expected("re-send across the wrap", RESULT_WAIT);
     compare_resend(flow, SEQ_TOP, 1, "re-send across the wrap");
     send_one(make_frame(flow, 24'h00003F, 1), 1, OUTCOME_COMPLETE, "seq 63 completes");
     send_one(top[0].copy(), 0, OUTCOME_STALE, "d = -64 on a done slot");
     send_one(last[0].copy(), 1, OUTCOME_RETRANSMIT, "retransmit of seq 62");
-    wait_expected("after the reuse across the wrap");
+    wait_expected("after the reuse across the wrap", RESULT_WAIT);
     compare_resend(flow, 24'h00003E, 0, "re-send of seq 62");
 
     // Three windows of self-clocked workers
