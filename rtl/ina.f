@@ -19,6 +19,7 @@ rtl/datapath/ina_acc_store.sv
 rtl/datapath/ina_datapath.sv
 rtl/egress/ina_result_store.sv
 rtl/egress/ina_send_queue.sv
+rtl/egress/ina_result_queue.sv
 rtl/egress/ina_egress_stream.sv
 rtl/egress/ina_egress.sv
 rtl/ctrl/ina_ctrl_counters.sv

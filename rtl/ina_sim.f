@@ -7,4 +7,5 @@ rtl/commit/ina_commit_chk.sv
 rtl/sched/ina_sched_chk.sv
 rtl/datapath/ina_datapath_chk.sv
 rtl/egress/ina_egress_chk.sv
+rtl/egress/ina_result_queue_chk.sv
 rtl/ctrl/ina_ctrl_chk.sv

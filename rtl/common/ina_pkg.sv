@@ -53,7 +53,9 @@ package ina_pkg;
   localparam int unsigned PASS_FOLD_GAP = 6;
 
   // Queue depths
-  localparam int unsigned RESULT_QUEUE_DEPTH = 8;
+  // The result queue holds one descriptor per slot at most, because the busy
+  // hold keeps a slot's next pass back until its pending send has left.
+  localparam int unsigned RESULT_QUEUE_DEPTH = NUM_SLOTS;
   localparam int unsigned RESEND_QUEUE_DEPTH = 8;
 
   // fp32 constants

@@ -3,8 +3,9 @@
 // Completing and abort passes queue a descriptor in the result queue and the
 // commit queues re-sends in the re-send queue. The datapath writes folded
 // results into the result store, and the stream master sends a queued
-// descriptor once its stored result is there. The slot and flow queries look
-// at every queued descriptor and every send still in the stream.
+// descriptor once its stored result is there. Result sends answer the slot
+// and flow queries through their pending state by slot and by flow, while
+// re-sends and the sends in the stream are few and are searched.
 module ina_egress
   import ina_pkg::*;
 (
@@ -13,7 +14,6 @@ module ina_egress
     // Result descriptors and slot queries from the scheduler
     input  logic                                sched_egress_result_valid,
     input  ina_send_desc_t                      sched_egress_result,
-    output logic                                egress_sched_result_ready,
     input  ina_slot_query_t [      NUM_LANES:0] sched_egress_query,
     output logic            [      NUM_LANES:0] egress_sched_busy,
     // Re-sends and the teardown flow query from the commit
@@ -40,17 +40,20 @@ module ina_egress
   localparam int unsigned RESEND_QUEUE = 1;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned STREAM_SENDS = OUT_DEPTH + 3;
-  localparam int unsigned RESULT_SENDS = RESULT_QUEUE_DEPTH + 1;
+  localparam int unsigned PORT_SEND = STREAM_SENDS - OUT_DEPTH;
   localparam int unsigned RESEND_SENDS = RESEND_QUEUE_DEPTH + 1;
-  localparam int unsigned ALL_SENDS = RESULT_SENDS + RESEND_SENDS + STREAM_SENDS;
+  localparam int unsigned SEARCH_SENDS = RESEND_SENDS + STREAM_SENDS;
 
-  // Queues
+  // Result queue
   logic                                                     result_queue_valid;
   ina_send_desc_t                                           result_queue_head;
-  logic                                                     result_stage_valid;
-  ina_send_desc_t                                           result_stage;
-  logic             [   RESULT_QUEUE_DEPTH-1:0]             result_queue_entry_valid;
-  ina_send_desc_t   [   RESULT_QUEUE_DEPTH-1:0]             result_queue_entry;
+  logic                                                     result_release;
+  logic             [               SLOT_W-1:0]             result_release_slot;
+  logic             [               FLOW_W-1:0]             result_release_flow;
+  logic             [            NUM_SLOTS-1:0]             result_slot_pending;
+  logic             [            NUM_FLOWS-1:0]             result_flow_pending;
+
+  // Re-send queue
   logic                                                     resend_queue_valid;
   ina_send_desc_t                                           resend_queue_head;
   logic                                                     resend_stage_valid;
@@ -80,29 +83,33 @@ module ina_egress
   logic             [         STREAM_SENDS-1:0][ SEQ_W-1:0] stream_send_seq;
   ina_egress_user_t                                         stream_user;
 
-  // Every queued or streaming send
-  logic             [            ALL_SENDS-1:0]             send_valid;
-  logic             [            ALL_SENDS-1:0][FLOW_W-1:0] send_flow;
-  logic             [            ALL_SENDS-1:0][SLOT_W-1:0] send_slot;
-  logic             [            ALL_SENDS-1:0][ SEQ_W-1:0] send_seq;
+  // Re-sends and stream sends, searched by the queries
+  logic             [         SEARCH_SENDS-1:0]             send_valid;
+  logic             [         SEARCH_SENDS-1:0][FLOW_W-1:0] send_flow;
+  logic             [         SEARCH_SENDS-1:0][SLOT_W-1:0] send_slot;
+  logic             [         SEARCH_SENDS-1:0][ SEQ_W-1:0] send_seq;
 
   // Result queue
-  ina_send_queue #(
-      .DEPTH(RESULT_QUEUE_DEPTH)
-  ) u_result_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_valid (sched_egress_result_valid),
-      .push_desc  (sched_egress_result),
-      .push_ready (egress_sched_result_ready),
-      .pop        (stream_queue_pop[RESULT_QUEUE]),
-      .head_valid (result_queue_valid),
-      .head_desc  (result_queue_head),
-      .stage_valid(result_stage_valid),
-      .stage_desc (result_stage),
-      .entry_valid(result_queue_entry_valid),
-      .entry_desc (result_queue_entry)
+  ina_result_queue u_result_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (sched_egress_result_valid),
+      .push_desc    (sched_egress_result),
+      .pop          (stream_queue_pop[RESULT_QUEUE]),
+      .head_valid   (result_queue_valid),
+      .head_desc    (result_queue_head),
+      .release_valid(result_release),
+      .release_slot (result_release_slot),
+      .release_flow (result_release_flow),
+      .slot_pending (result_slot_pending),
+      .flow_pending (result_flow_pending)
   );
+
+  // A result send ends with its last beat at the port, which is the front
+  // entry of the stream's output queue.
+  assign result_release      = egress_ctrl_event.result || egress_ctrl_event.aborted;
+  assign result_release_slot = stream_send_slot[PORT_SEND];
+  assign result_release_flow = stream_send_flow[PORT_SEND];
 
   // Re-send queue
   ina_send_queue #(
@@ -130,17 +137,14 @@ module ina_egress
   assign stream_store_lookup_slot[RESEND_QUEUE] = resend_queue_head.slot;
 
   // Result store
-  // The slot clear is taken from the result queue's input stage, one cycle
-  // after the decision, to keep the decision off the wide flag enables. No
-  // send reads the slot in between, because busy held every other seq.
-  ina_result_store #(
-      .LOOKUPS(QUEUES)
-  ) u_store (
+  // The push clears the slot's valid flag in the cycle after the decision. No
+  // send reads the slot then, because busy held the pass while one did.
+  ina_result_store u_store (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .clear_valid            (result_stage_valid),
-      .clear_slot             (result_stage.slot),
-      .clear_flow             (result_stage.flow),
+      .clear_valid            (sched_egress_result_valid),
+      .clear_slot             (sched_egress_result.slot),
+      .clear_flow             (sched_egress_result.flow),
       .dp_store_wr_valid      (dp_egress_result_valid),
       .dp_store_wr            (dp_egress_result),
       .lookup_slot            (stream_store_lookup_slot),
@@ -186,43 +190,37 @@ module ina_egress
 
   assign m_axis_tuser = stream_user;
 
-  // Every send in one list
+  // Re-sends and stream sends in one list
   always_comb begin
-    for (int unsigned index = 0; index < RESULT_QUEUE_DEPTH; index++) begin
-      send_valid[index] = result_queue_entry_valid[index];
-      send_flow[index]  = result_queue_entry[index].flow;
-      send_slot[index]  = result_queue_entry[index].slot;
-      send_seq[index]   = result_queue_entry[index].seq;
-    end
-    send_valid[RESULT_QUEUE_DEPTH] = result_stage_valid;
-    send_flow[RESULT_QUEUE_DEPTH]  = result_stage.flow;
-    send_slot[RESULT_QUEUE_DEPTH]  = result_stage.slot;
-    send_seq[RESULT_QUEUE_DEPTH]   = result_stage.seq;
-
     for (int unsigned index = 0; index < RESEND_QUEUE_DEPTH; index++) begin
-      send_valid[RESULT_SENDS+index] = resend_queue_entry_valid[index];
-      send_flow[RESULT_SENDS+index]  = resend_queue_entry[index].flow;
-      send_slot[RESULT_SENDS+index]  = resend_queue_entry[index].slot;
-      send_seq[RESULT_SENDS+index]   = resend_queue_entry[index].seq;
+      send_valid[index] = resend_queue_entry_valid[index];
+      send_flow[index]  = resend_queue_entry[index].flow;
+      send_slot[index]  = resend_queue_entry[index].slot;
+      send_seq[index]   = resend_queue_entry[index].seq;
     end
-    send_valid[RESULT_SENDS+RESEND_QUEUE_DEPTH] = resend_stage_valid;
-    send_flow[RESULT_SENDS+RESEND_QUEUE_DEPTH]  = resend_stage.flow;
-    send_slot[RESULT_SENDS+RESEND_QUEUE_DEPTH]  = resend_stage.slot;
-    send_seq[RESULT_SENDS+RESEND_QUEUE_DEPTH]   = resend_stage.seq;
+    send_valid[RESEND_QUEUE_DEPTH] = resend_stage_valid;
+    send_flow[RESEND_QUEUE_DEPTH]  = resend_stage.flow;
+    send_slot[RESEND_QUEUE_DEPTH]  = resend_stage.slot;
+    send_seq[RESEND_QUEUE_DEPTH]   = resend_stage.seq;
 
     for (int unsigned index = 0; index < STREAM_SENDS; index++) begin
-      send_valid[RESULT_SENDS+RESEND_SENDS+index] = stream_send_valid[index];
-      send_flow[RESULT_SENDS+RESEND_SENDS+index]  = stream_send_flow[index];
-      send_slot[RESULT_SENDS+RESEND_SENDS+index]  = stream_send_slot[index];
-      send_seq[RESULT_SENDS+RESEND_SENDS+index]   = stream_send_seq[index];
+      send_valid[RESEND_SENDS+index] = stream_send_valid[index];
+      send_flow[RESEND_SENDS+index]  = stream_send_flow[index];
+      send_slot[RESEND_SENDS+index]  = stream_send_slot[index];
+      send_seq[RESEND_SENDS+index]   = stream_send_seq[index];
     end
   end
 
-  // Slot queries: a send of another seq still reads the slot
+  // Slot queries
+  // A pending result send makes its slot busy for every query seq, because a
+  // head or abort of the pending seq itself cannot exist once it completed.
+  // Re-sends count only with another seq, so a re-send that waits for its own
+  // fold never holds that fold back. The pending bit lands a cycle after the
+  // push, which is still three cycles before the scheduler can decide again.
   always_comb begin
     for (int unsigned query = 0; query <= NUM_LANES; query++) begin
-      egress_sched_busy[query] = 1'b0;
-      for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+      egress_sched_busy[query] = result_slot_pending[sched_egress_query[query].slot];
+      for (int unsigned index = 0; index < SEARCH_SENDS; index++) begin
         if (send_valid[index] && (send_slot[index] == sched_egress_query[query].slot)
             && (send_seq[index] != sched_egress_query[query].seq)) begin
           egress_sched_busy[query] = 1'b1;
@@ -233,8 +231,9 @@ module ina_egress
 
   // Flow query of the teardown
   always_comb begin
-    egress_commit_flow_busy = 1'b0;
-    for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+    egress_commit_flow_busy = result_flow_pending[commit_egress_flow_query]
+        || (sched_egress_result_valid && (sched_egress_result.flow == commit_egress_flow_query));
+    for (int unsigned index = 0; index < SEARCH_SENDS; index++) begin
       if (send_valid[index] && (send_flow[index] == commit_egress_flow_query)) begin
         egress_commit_flow_busy = 1'b1;
       end

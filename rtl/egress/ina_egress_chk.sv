@@ -6,14 +6,14 @@ module ina_egress_chk
   import ina_pkg::*;
 #(
     parameter int unsigned STREAM_SENDS = 6,
-    parameter int unsigned ALL_SENDS = 24,
-    parameter int unsigned CUR_SEND = 1
+    parameter int unsigned SEARCH_SENDS = 15,
+    parameter int unsigned CUR_SEND = 1,
+    parameter int unsigned PORT_SEND = 3
 ) (
     input logic                                                    clk,
     input logic                                                    rst_n,
     input logic                                                    sched_egress_result_valid,
     input ina_send_desc_t                                          sched_egress_result,
-    input logic                                                    egress_sched_result_ready,
     input logic                                                    commit_egress_resend_valid,
     input logic                                                    egress_commit_resend_ready,
     input logic                                                    dp_egress_result_valid,
@@ -26,14 +26,16 @@ module ina_egress_chk
     input logic            [        EGRESS_USER_W-1:0]             m_axis_tuser,
     input ina_send_event_t                                         egress_ctrl_event,
     // Queues
-    input logic                                                    result_stage_valid,
-    input logic            [   RESULT_QUEUE_DEPTH-1:0]             result_queue_entry_valid,
+    input logic            [            NUM_SLOTS-1:0]             result_slot_pending,
+    input logic            [            NUM_FLOWS-1:0]             result_flow_pending,
+    input logic            [               FLOW_W-1:0]             commit_egress_flow_query,
+    input logic                                                    result_release,
+    input logic            [               SLOT_W-1:0]             result_release_slot,
     input logic                                                    resend_stage_valid,
     input logic            [   RESEND_QUEUE_DEPTH-1:0]             resend_queue_entry_valid,
-    input ina_send_desc_t                                          result_stage,
-    input logic            [            ALL_SENDS-1:0]             send_valid,
-    input logic            [            ALL_SENDS-1:0][SLOT_W-1:0] send_slot,
-    input logic            [            ALL_SENDS-1:0][ SEQ_W-1:0] send_seq,
+    input logic            [         SEARCH_SENDS-1:0]             send_valid,
+    input logic            [         SEARCH_SENDS-1:0][SLOT_W-1:0] send_slot,
+    input logic            [         SEARCH_SENDS-1:0][ SEQ_W-1:0] send_seq,
     input logic            [                      1:0]             queue_stream_valid,
     input ina_send_desc_t  [                      1:0]             queue_stream_head,
     input logic            [                      1:0]             stream_queue_pop,
@@ -63,10 +65,12 @@ module ina_egress_chk
   logic             [  NUM_SLOTS-1:0][NUM_GROUPS-1:0] written_groups_q;
   logic             [  NUM_SLOTS-1:0][     SEQ_W-1:0] written_seq_q;
   logic             [  NUM_SLOTS-1:0][    FLOW_W-1:0] pushed_flow_q;
+  logic             [  NUM_SLOTS-1:0][     SEQ_W-1:0] pushed_seq_q;
   logic             [  NUM_SLOTS-1:0]                 written_last_q;
   logic             [GROUP_IDX_W-1:0]                 read_group;
   logic                                               overwrite_in_use;
   logic                                               clear_in_use;
+  logic                                               query_flow_pending;
 
   // Round robin skips of a head that could start
   logic             [     QUEUES-1:0]                 head_can_start;
@@ -98,20 +102,22 @@ module ina_egress_chk
     end
   end
 
-  // Store tracking, cleared from the result queue's input stage like the store
+  // Store tracking, cleared by the push like the store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_groups_q <= '0;
       written_seq_q    <= '0;
       pushed_flow_q    <= '0;
+      pushed_seq_q     <= '0;
       written_last_q   <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
         written_last_q[slot] <= written_groups_q[slot][NUM_GROUPS-1];
       end
-      if (result_stage_valid) begin
-        written_groups_q[result_stage.slot] <= '0;
-        pushed_flow_q[result_stage.slot]    <= result_stage.flow;
+      if (sched_egress_result_valid) begin
+        written_groups_q[sched_egress_result.slot] <= '0;
+        pushed_flow_q[sched_egress_result.slot]    <= sched_egress_result.flow;
+        pushed_seq_q[sched_egress_result.slot]     <= sched_egress_result.seq;
       end
       if (dp_egress_result_valid) begin
         if (dp_egress_result.group == '0) begin
@@ -128,8 +134,9 @@ module ina_egress_chk
 
   // A queued or streaming send of another seq on the written slot
   always_comb begin
-    overwrite_in_use = 1'b0;
-    for (int unsigned index = 0; index < ALL_SENDS; index++) begin
+    overwrite_in_use = !result_slot_pending[dp_egress_result.slot]
+                       || (pushed_seq_q[dp_egress_result.slot] != dp_egress_result.seq);
+    for (int unsigned index = 0; index < SEARCH_SENDS; index++) begin
       if (send_valid[index] && (send_slot[index] == dp_egress_result.slot)
           && (send_seq[index] != dp_egress_result.seq)) begin
         overwrite_in_use = 1'b1;
@@ -139,11 +146,21 @@ module ina_egress_chk
 
   // A queued or streaming send of another seq on the cleared slot
   always_comb begin
-    clear_in_use = 1'b0;
-    for (int unsigned index = 0; index < ALL_SENDS; index++) begin
-      if (send_valid[index] && (send_slot[index] == result_stage.slot)
-          && (send_seq[index] != result_stage.seq)) begin
+    clear_in_use = result_slot_pending[sched_egress_result.slot];
+    for (int unsigned index = 0; index < SEARCH_SENDS; index++) begin
+      if (send_valid[index] && (send_slot[index] == sched_egress_result.slot)
+          && (send_seq[index] != sched_egress_result.seq)) begin
         clear_in_use = 1'b1;
+      end
+    end
+  end
+
+  // Pending slots of the queried flow, from the slots' pushed flows
+  always_comb begin
+    query_flow_pending = 1'b0;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (result_slot_pending[slot] && (pushed_flow_q[slot] == commit_egress_flow_query)) begin
+        query_flow_pending = 1'b1;
       end
     end
   end
@@ -174,8 +191,7 @@ module ina_egress_chk
   // Stream master rules
   /* verilator lint_off SYNCASYNCNET */
   a_reset_idle :
-  assert property (disable iff (1'b0) !rst_n |->
-    !m_axis_tvalid && !egress_sched_result_ready && !egress_commit_resend_ready);
+  assert property (disable iff (1'b0) !rst_n |-> !m_axis_tvalid && !egress_commit_resend_ready);
   /* verilator lint_on SYNCASYNCNET */
 
   a_hold_while_stalled :
@@ -225,14 +241,18 @@ module ina_egress_chk
   assert property (egress_ctrl_event.invalid |-> handshake && m_axis_tlast);
 
   // Queues
-  a_result_push_fits :
-  assert property (sched_egress_result_valid |-> egress_sched_result_ready);
-
   a_resend_push_fits :
   assert property (commit_egress_resend_valid |-> egress_commit_resend_ready);
 
-  a_result_queue_no_overflow :
-  assert property (result_stage_valid && (&result_queue_entry_valid) |-> stream_queue_pop[0]);
+  a_flow_pending_matches_slots :
+  assert property (result_flow_pending[commit_egress_flow_query] == query_flow_pending);
+
+  // The released slot is the one whose packet just ended at the port
+  a_release_port_send :
+  assert property (result_release |->
+    stream_send_valid[PORT_SEND] && (stream_send_slot[PORT_SEND] == result_release_slot)
+    && (pushed_flow_q[result_release_slot] == FLOW_W'(user.flow))
+    && (pushed_seq_q[result_release_slot] == user.seq));
 
   a_resend_queue_no_overflow :
   assert property (resend_stage_valid && (&resend_queue_entry_valid) |-> stream_queue_pop[1]);
@@ -266,14 +286,14 @@ module ina_egress_chk
     && (written_seq_q[dp_egress_result.slot] == dp_egress_result.seq));
 
   a_no_clear_on_write :
-  assert property (result_stage_valid && dp_egress_result_valid |->
-    (result_stage.slot != dp_egress_result.slot));
+  assert property (sched_egress_result_valid && dp_egress_result_valid |->
+    (sched_egress_result.slot != dp_egress_result.slot));
 
   a_no_overwrite_in_use :
   assert property (dp_egress_result_valid |-> !overwrite_in_use);
 
   a_no_clear_in_use :
-  assert property (result_stage_valid |-> !clear_in_use);
+  assert property (sched_egress_result_valid |-> !clear_in_use);
 
   // The invalid flag of the last beat lands a cycle after the group 3 write
   a_invalid_flag_settled :
@@ -286,13 +306,13 @@ endmodule
 
 bind ina_egress ina_egress_chk #(
     .STREAM_SENDS(STREAM_SENDS),
-    .ALL_SENDS   (ALL_SENDS)
+    .SEARCH_SENDS(SEARCH_SENDS),
+    .PORT_SEND   (PORT_SEND)
 ) u_egress_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .sched_egress_result_valid (sched_egress_result_valid),
     .sched_egress_result       (sched_egress_result),
-    .egress_sched_result_ready (egress_sched_result_ready),
     .commit_egress_resend_valid(commit_egress_resend_valid),
     .egress_commit_resend_ready(egress_commit_resend_ready),
     .dp_egress_result_valid    (dp_egress_result_valid),
@@ -304,11 +324,13 @@ bind ina_egress ina_egress_chk #(
     .m_axis_tdest              (m_axis_tdest),
     .m_axis_tuser              (m_axis_tuser),
     .egress_ctrl_event         (egress_ctrl_event),
-    .result_stage_valid        (result_stage_valid),
-    .result_queue_entry_valid  (result_queue_entry_valid),
+    .result_slot_pending       (result_slot_pending),
+    .result_flow_pending       (result_flow_pending),
+    .commit_egress_flow_query  (commit_egress_flow_query),
+    .result_release            (result_release),
+    .result_release_slot       (result_release_slot),
     .resend_stage_valid        (resend_stage_valid),
     .resend_queue_entry_valid  (resend_queue_entry_valid),
-    .result_stage              (result_stage),
     .send_valid                (send_valid),
     .send_slot                 (send_slot),
     .send_seq                  (send_seq),

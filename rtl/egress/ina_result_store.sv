@@ -3,9 +3,9 @@
 // One folded result per slot, kept as eight beat memories of 128 x 256 bits,
 // so a 512-bit group write from the datapath goes to two of them and a beat
 // read to one. Per-slot flops hold the flow, sequence, valid and invalid flags
-// of the stored result. A result or aborted descriptor in the result queue's
-// input stage clears its slot's valid flag and records its flow, and the write
-// of group 0 sets valid. The seq and invalid flags follow a cycle later.
+// of the stored result. A pushed result or aborted descriptor clears its
+// slot's valid flag and records its flow, and the write of group 0 sets valid.
+// The seq and invalid flags follow a cycle later.
 module ina_result_store
   import ina_pkg::*;
 #(
@@ -13,7 +13,7 @@ module ina_result_store
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
-    // Result and aborted descriptors in the result queue's input stage
+    // Result and aborted descriptors as they are pushed
     input  logic                                                   clear_valid,
     input  logic           [               SLOT_W-1:0]             clear_slot,
     input  logic           [               FLOW_W-1:0]             clear_flow,

@@ -4,8 +4,9 @@
 // and the teardown abort request. A head goes only when no older contribution
 // of its slot waits in the other lane, and two heads of one slot generation
 // with consecutive counts go together as one merged pass. A completing or
-// abort pass also waits for the fold gap on its slot, for room in the result
-// queue and until no send of another sequence still reads the slot's result.
+// abort pass also waits for the fold gap on its slot and until no send of
+// another sequence still reads the slot's result. Its result descriptor leaves
+// from a register in the cycle after the decision, together with the pass.
 module ina_sched
   import ina_pkg::*;
 (
@@ -25,7 +26,6 @@ module ina_sched
     // Result descriptors and slot queries
     output logic                                               sched_egress_result_valid,
     output ina_send_desc_t                                     sched_egress_result,
-    input  logic                                               egress_sched_result_ready,
     output ina_slot_query_t   [  NUM_LANES:0]                  sched_egress_query,
     input  logic              [  NUM_LANES:0]                  egress_sched_busy
 );
@@ -78,6 +78,8 @@ module ina_sched
   logic              [       GTAG_W-1:0]                  lead_group_tag;
   logic              [       MASK_W-1:0]                  lead_mask;
   ina_pass_t                                              pass_d;
+  logic                                                   result_push;
+  ina_send_desc_t                                         result_desc;
 
   assign issue_open = (issue_wait_q == '0);
 
@@ -114,7 +116,7 @@ module ina_sched
     end
   end
 
-  // Fold gap, result queue room and stored result in use
+  // Fold gap and stored result in use
   always_comb begin
     for (int unsigned query = 0; query <= NUM_LANES; query++) begin
       query_recent[query] = 1'b0;
@@ -123,8 +125,7 @@ module ina_sched
           query_recent[query] = 1'b1;
         end
       end
-      query_hold[query] = query_recent[query] || !egress_sched_result_ready
-                          || egress_sched_busy[query];
+      query_hold[query] = query_recent[query] || egress_sched_busy[query];
     end
   end
 
@@ -197,24 +198,26 @@ module ina_sched
   // Decision cycle outputs
   assign sched_ingress_pop = pass_d.use_lane & {NUM_LANES{decide}};
   assign sched_commit_abort_ready = pick_abort;
-  assign sched_egress_result_valid = decide && (pass_d.kind != PASS_REGULAR);
+
+  // Result descriptor of a completing or abort pass
+  assign result_push = decide && (pass_d.kind != PASS_REGULAR);
 
   always_comb begin
-    sched_egress_result = '0;
+    result_desc = '0;
     if (pick_abort) begin
-      sched_egress_result.kind   = SEND_ABORTED;
-      sched_egress_result.flow   = commit_sched_abort.flow;
-      sched_egress_result.slot   = commit_sched_abort.slot;
-      sched_egress_result.seq    = commit_sched_abort.seq;
-      sched_egress_result.dest   = commit_sched_abort.group_tag;
-      sched_egress_result.bitmap = commit_sched_abort.bitmap;
+      result_desc.kind   = SEND_ABORTED;
+      result_desc.flow   = commit_sched_abort.flow;
+      result_desc.slot   = commit_sched_abort.slot;
+      result_desc.seq    = commit_sched_abort.seq;
+      result_desc.dest   = commit_sched_abort.group_tag;
+      result_desc.bitmap = commit_sched_abort.bitmap;
     end else begin
-      sched_egress_result.kind   = SEND_RESULT;
-      sched_egress_result.flow   = lead_flow;
-      sched_egress_result.slot   = lead_slot;
-      sched_egress_result.seq    = lead_seq;
-      sched_egress_result.dest   = lead_group_tag;
-      sched_egress_result.bitmap = lead_mask;
+      result_desc.kind   = SEND_RESULT;
+      result_desc.flow   = lead_flow;
+      result_desc.slot   = lead_slot;
+      result_desc.seq    = lead_seq;
+      result_desc.dest   = lead_group_tag;
+      result_desc.bitmap = lead_mask;
     end
   end
 
@@ -257,6 +260,26 @@ module ina_sched
       sched_dp_pass <= '0;
     end else if (decide) begin
       sched_dp_pass <= pass_d;
+    end
+  end
+
+  // Descriptor register
+  // The descriptor leaves from flops to keep the head compares and the pick
+  // off the egress port budget. The busy hold still sees it in time, because
+  // the next pass on any slot is at least PASS_CYCLES away.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_egress_result_valid <= 1'b0;
+    end else begin
+      sched_egress_result_valid <= result_push;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_egress_result <= '0;
+    end else if (result_push) begin
+      sched_egress_result <= result_desc;
     end
   end
 

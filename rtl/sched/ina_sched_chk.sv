@@ -11,12 +11,12 @@ module ina_sched_chk
     input ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_sched_entries,
     input logic              [NUM_LANES-1:0]                  sched_ingress_pop,
     input logic                                               commit_sched_abort_valid,
+    input ina_abort_req_t                                     commit_sched_abort,
     input logic                                               sched_commit_abort_ready,
     input logic                                               sched_dp_pass_valid,
     input ina_pass_t                                          sched_dp_pass,
     input logic                                               sched_egress_result_valid,
     input ina_send_desc_t                                     sched_egress_result,
-    input logic                                               egress_sched_result_ready,
     input ina_slot_query_t   [  NUM_LANES:0]                  sched_egress_query,
     input logic              [  NUM_LANES:0]                  egress_sched_busy
 );
@@ -27,7 +27,7 @@ module ina_sched_chk
   ina_head_t         [NUM_LANES-1:0]                  other_head;
   logic                                               decision;
   logic              [NUM_LANES-1:0]                  order_violation;
-  logic              [  NUM_LANES:0]                  push_while_busy;
+  logic              [  NUM_LANES:0]                  held_pass_taken;
   logic              [GAP_DEPTH-1:0]                  pass_history_valid_q;
   logic              [GAP_DEPTH-1:0][     SLOT_W-1:0] pass_history_slot_q;
   logic                                               gap_violation;
@@ -38,8 +38,8 @@ module ina_sched_chk
   logic              [NUM_LANES-1:0]                  pop_q;
   logic                                               abort_ready_q;
   ina_head_t         [NUM_LANES-1:0]                  head_q;
-  logic                                               result_valid_q;
-  ina_send_desc_t                                     result_q;
+  ina_abort_req_t                                     abort_q;
+  logic              [   LANE_W-1:0]                  lead_lane_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -102,32 +102,33 @@ module ina_sched_chk
     end
   end
 
-  // Descriptor pushed while a send of another sequence reads the slot
+  // Completing or abort pass decided while a send of another sequence reads the slot
   always_comb begin
-    for (int unsigned query = 0; query <= NUM_LANES; query++) begin
-      push_while_busy[query] = sched_egress_result_valid && egress_sched_busy[query]
-                               && (sched_egress_query[query].slot == sched_egress_result.slot)
-                               && (sched_egress_query[query].seq == sched_egress_result.seq);
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      held_pass_taken[lane] = sched_ingress_pop[lane] && ingress_sched_head[lane].complete
+                              && egress_sched_busy[lane];
     end
+    held_pass_taken[NUM_LANES] = sched_commit_abort_ready && egress_sched_busy[NUM_LANES];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decision_q     <= 1'b0;
-      pop_q          <= '0;
-      abort_ready_q  <= 1'b0;
-      head_q         <= '0;
-      result_valid_q <= 1'b0;
-      result_q       <= '0;
+      decision_q    <= 1'b0;
+      pop_q         <= '0;
+      abort_ready_q <= 1'b0;
+      head_q        <= '0;
+      abort_q       <= '0;
     end else begin
-      decision_q     <= decision;
-      pop_q          <= sched_ingress_pop;
-      abort_ready_q  <= sched_commit_abort_ready;
-      head_q         <= ingress_sched_head;
-      result_valid_q <= sched_egress_result_valid;
-      result_q       <= sched_egress_result;
+      decision_q    <= decision;
+      pop_q         <= sched_ingress_pop;
+      abort_ready_q <= sched_commit_abort_ready;
+      head_q        <= ingress_sched_head;
+      abort_q       <= commit_sched_abort;
     end
   end
+
+  // The merged pass leads with its later count, a single pass with its lane
+  assign lead_lane_q = (&pop_q) ? (head_q[1].count == head_q[0].count + 1'b1) : pop_q[1];
 
   // Issue rate
   a_pass_spacing :
@@ -171,27 +172,34 @@ module ina_sched_chk
   a_fold_gap :
   assert property (sched_dp_pass_valid && (sched_dp_pass.kind != PASS_REGULAR) |-> !gap_violation);
 
+  // Result descriptors leave with their pass
   a_result_push_with_pass :
-  assert property (sched_dp_pass_valid |->
-    ((sched_dp_pass.kind != PASS_REGULAR) == result_valid_q));
+  assert property (sched_egress_result_valid == (sched_dp_pass_valid
+    && (sched_dp_pass.kind != PASS_REGULAR)));
 
   a_result_push_fields :
-  assert property (sched_dp_pass_valid && result_valid_q |->
-    (sched_dp_pass.slot == result_q.slot) && (sched_dp_pass.seq == result_q.seq));
-
-  a_result_push_decided :
-  assert property (sched_egress_result_valid |-> decision);
-
-  a_result_push_fits :
-  assert property (sched_egress_result_valid |-> egress_sched_result_ready);
+  assert property (sched_egress_result_valid |->
+    (sched_dp_pass.slot == sched_egress_result.slot)
+    && (sched_dp_pass.seq == sched_egress_result.seq));
 
   a_result_push_kind :
   assert property (sched_egress_result_valid |->
-    ((sched_egress_result.kind == SEND_ABORTED) == sched_commit_abort_ready)
+    ((sched_egress_result.kind == SEND_ABORTED) == abort_ready_q)
     && (sched_egress_result.kind != SEND_RESEND));
 
-  a_result_push_not_busy :
-  assert property (push_while_busy == '0);
+  a_result_push_abort_fields :
+  assert property (sched_egress_result_valid && abort_ready_q |->
+    (sched_egress_result.flow == abort_q.flow) && (sched_egress_result.bitmap == abort_q.bitmap)
+    && (sched_egress_result.dest == abort_q.group_tag));
+
+  a_result_push_head_fields :
+  assert property (sched_egress_result_valid && !abort_ready_q |->
+    (sched_egress_result.flow == head_q[lead_lane_q].flow)
+    && (sched_egress_result.dest == head_q[lead_lane_q].group_tag)
+    && (sched_egress_result.bitmap == head_q[lead_lane_q].mask));
+
+  a_held_pass_not_taken :
+  assert property (held_pass_taken == '0);
 
   // Reset
   /* verilator lint_off SYNCASYNCNET */
@@ -211,12 +219,12 @@ bind ina_sched ina_sched_chk u_sched_chk (
     .ingress_sched_entries    (ingress_sched_entries),
     .sched_ingress_pop        (sched_ingress_pop),
     .commit_sched_abort_valid (commit_sched_abort_valid),
+    .commit_sched_abort       (commit_sched_abort),
     .sched_commit_abort_ready (sched_commit_abort_ready),
     .sched_dp_pass_valid      (sched_dp_pass_valid),
     .sched_dp_pass            (sched_dp_pass),
     .sched_egress_result_valid(sched_egress_result_valid),
     .sched_egress_result      (sched_egress_result),
-    .egress_sched_result_ready(egress_sched_result_ready),
     .sched_egress_query       (sched_egress_query),
     .egress_sched_busy        (egress_sched_busy)
 );

@@ -75,7 +75,6 @@ module ina_top
   ina_result_wr_t  dp_egress_result;
   logic            sched_egress_result_valid;
   ina_send_desc_t  sched_egress_result;
-  logic            egress_sched_result_ready;
   ina_slot_query_t [NUM_LANES:0] sched_egress_query;
   logic            [NUM_LANES:0] egress_sched_busy;
 
@@ -183,7 +182,6 @@ module ina_top
     .sched_dp_pass            (sched_dp_pass),
     .sched_egress_result_valid(sched_egress_result_valid),
     .sched_egress_result      (sched_egress_result),
-    .egress_sched_result_ready(egress_sched_result_ready),
     .sched_egress_query       (sched_egress_query),
     .egress_sched_busy        (egress_sched_busy)
   );
@@ -207,7 +205,6 @@ module ina_top
     .rst_n                     (rst_sync_n),
     .sched_egress_result_valid (sched_egress_result_valid),
     .sched_egress_result       (sched_egress_result),
-    .egress_sched_result_ready (egress_sched_result_ready),
     .sched_egress_query        (sched_egress_query),
     .egress_sched_busy         (egress_sched_busy),
     .commit_egress_resend_valid(commit_egress_resend_valid),
