@@ -79,8 +79,8 @@ Units
      - Streams a pass through 16 element lanes, updates the phase
        accumulators and folds completing and abort passes into results.
    * - Egress
-     - ``ina_egress``, ``ina_send_queue``, ``ina_result_store``,
-       ``ina_egress_stream``
+     - ``ina_egress``, ``ina_result_queue``, ``ina_send_queue``,
+       ``ina_result_store``, ``ina_egress_stream``
      - Holds the result and re-send queues and the result store, streams
        results on ``m_axis`` and answers the slot and flow busy queries.
    * - Control
@@ -276,8 +276,11 @@ Pass scheduler
 The scheduler decides at most one pass every four cycles (``PASS_CYCLES``). Its
 candidates are the two lane heads and the abort request of the teardown walker.
 In the decision cycle it pops the heads that the pass uses, or accepts the
-abort, and pushes a result descriptor for a completing or abort pass. The pass
-itself leaves on ``sched_dp_pass_valid`` in the next cycle.
+abort. The pass leaves on ``sched_dp_pass_valid`` in the next cycle, and a
+completing or abort pass pushes its result descriptor in that same cycle from a
+register (``sched_egress_result_valid``). The descriptor is registered so that
+the head fields and the pick do not drive the 111-bit descriptor into the
+egress in the decision cycle.
 
 Eligibility by commit order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -322,12 +325,19 @@ the following is true.
        cycles before.
      - The fold reads all four phases, and the accumulator writes of the
        previous pass on the slot must have landed first.
-   * - The result queue is not ready.
-     - The descriptor is pushed in the decision cycle and must fit.
-   * - The egress reports the slot busy, meaning a queued or streaming send
-       reads the stored result of the slot with another sequence number.
+   * - The egress reports the slot busy. A result send of the slot is still
+       pending, or a re-send or a send in the stream master reads the slot's
+       stored result with another sequence number.
      - The fold would overwrite a stored result while it is still being sent,
        for example a re-send of the previous generation.
+
+There is no hold for room in the result queue. The busy hold keeps a slot's
+next completing or abort pass back until the last beat of the slot's previous
+result has left the port, so no slot ever has two result descriptors in the
+egress, and the queue has one place for every slot (see `Result bursts and
+lane backpressure`_). The descriptor register adds no hazard to the busy hold.
+The pushed slot's pending bit is visible two cycles after the decision, while
+the next decision on any slot is at least four cycles away.
 
 Because the completing contribution is the newest of its generation, the order
 rule already keeps it waiting until the other contributions of its slot have
@@ -556,14 +566,20 @@ fill whole 64-bit words.
      - 32 KiB
      - 512 b write (two RAMs), 256 b read (one RAM)
      - 32 macros
+   * - Result queue
+     - One ring of 128 descriptors x 128 b (111 used), address = ring index
+     - 2 KiB
+     - 128 b write, 128 b read
+     - 2 macros
    * - Ingress buffer, one lane
      - Two banks (even and odd beats) of 16 x 256 b, address = entry and group
      - 1 KiB
      - 256 b write, 512 b read (both banks)
      - Flops
 
-Flow and slot state, the per-slot flags of the result store, the head queues
-and the send queues are flops, because they need several reads in one cycle.
+Flow and slot state, the per-slot flags of the result store, the pending bits
+and counts of the result queue, the head queues and the re-send queue are flops, because
+they need several reads in one cycle.
 The RAM contents are not cleared, because their validity comes from counts,
 tags and states.
 
@@ -574,14 +590,31 @@ Queues
 ~~~~~~
 
 The result queue takes the descriptors of completing and abort passes from the
-scheduler. They are pushed in the decision cycle, so the queue also counts the
-passes still in the fold. The re-send queue takes the re-sends from C4 of the
-commit. Both are shift queues of eight descriptors (``RESULT_QUEUE_DEPTH``,
-``RESEND_QUEUE_DEPTH``) in flops, with all entries visible to the busy queries.
-Their ready outputs are registered and do not count a pop of the same cycle.
-Ready promises room for one push in the next cycle. These two, the lane head
-queues and the output queue of the stream master are instances of one shift
-queue module, ``ina_shift_queue``.
+scheduler's descriptor register, one cycle after the decision, so it also
+counts the passes still in the fold. It is a ring of ``RESULT_QUEUE_DEPTH``
+(128, one per slot) descriptors in a 128 x 128-bit RAM, two
+``fakeregfile_128x64`` macros, written at the tail and read at the head. The
+head is fetched ahead into a register, so the stream master sees it from
+flops. A fetch reads the ring only when the head register will be free as the
+read data arrives, which keeps the RAM output from having to hold. A popped
+head is replaced two cycles later, well inside the eight cycles of a packet.
+The queue has no ready, because it cannot overflow (see `Result bursts and
+lane backpressure`_).
+
+Beside the ring, a pending bit per slot is set by the push and cleared when
+the last beat of that result or aborted send leaves the port. The slot and flow
+of that beat are those of the front entry of the stream master's output queue.
+While the bit is set, the slot has exactly one result send in the egress,
+queued, picked or streaming. A count per flow of the pending result sends
+moves with the bits, so that the flow query needs no search either.
+
+The re-send queue takes the re-sends from C4 of the commit. It is a shift
+queue of eight descriptors (``RESEND_QUEUE_DEPTH``) behind an input stage, in
+flops, with every entry visible to the queries. Its ready is registered and
+does not count a pop of the same cycle. Ready promises room for one push in
+the next cycle. The re-send queue, the lane head queues and the output queue
+of the stream master are instances of one shift queue module,
+``ina_shift_queue``.
 
 .. list-table::
    :header-rows: 1
@@ -609,10 +642,10 @@ Result store validity
 
 For each slot the store keeps a valid bit, the flow and sequence number of the
 stored result, and its invalid flag, all in flops. A result or aborted
-descriptor clears the valid bit of its slot and records its flow in the cycle
-after its push, from the result queue's input stage. That is safe because the
-pass was held while any send of another sequence number read the slot, and its
-own descriptor reaches the queue head later. The write of group 0 from the
+descriptor clears the valid bit of its slot and records its flow as it is
+pushed, one cycle after the decision. That is safe because the pass was held
+while any send of another sequence number read the slot, and its own
+descriptor reaches the queue head later. The write of group 0 from the
 datapath sets the bit again. The sequence number and the invalid flag, the OR
 over the four group writes, are written one cycle after each group write, and
 the head check takes the pending sequence number in the meantime. A queue head can start when
@@ -647,11 +680,155 @@ Busy and flow queries
 
 The scheduler asks three slot queries each cycle, the (slot, seq) of the
 lane 0 head, of the lane 1 head and of the abort request, and gets the answers
-in the same cycle. A query is busy when any send reads its slot with another
-sequence number. The teardown walker asks one flow query, which is busy when
-any send belongs to its flow. Both queries look at all entries of the two
-queues, the picked and the current send, the read stage and the beats in the
-output queue. A send therefore counts until its last beat has left the port.
+in the same cycle. A query is busy when either of the following holds.
+
+* The slot's pending bit is set, whatever the sequence number. This is a
+  lookup by index. The pending send cannot carry the query's own sequence
+  number, because once a generation has completed, no head or abort of it is
+  left.
+* A re-send in the re-send queue or its input stage, or any of the six sends
+  in the stream master (picked, current, read stage and output queue), reads
+  the slot with another sequence number. These 15 entries are searched. A
+  re-send of the query's own sequence number does not count, so a re-send
+  that waits for its fold never holds that fold back.
+
+The teardown walker asks one flow query. It is busy when the flow's pending
+count is not zero, when the descriptor register pushes for the flow, or when
+one of the 15 searched entries belongs to it. A send therefore counts until
+its last beat has left the port.
+
+Result bursts and lane backpressure
+-----------------------------------
+
+An earlier egress had a result queue of eight descriptors and a hold for room
+in it. With every flow at two workers and both lanes at line rate, lane
+``tready`` then fell for a few cycles in some runs of the lockstep test,
+although the port has room for the average load.
+
+Root cause
+~~~~~~~~~~
+
+The run that failed in Verilator (``lockstep`` with two workers, seed 3,
+4,000 contributions) shows the cause. Lane 0 ``tready`` fell for 5 cycles and
+lane 1 for 10 of 18,003. In the main episode the result queue held seven or
+eight descriptors for 117 cycles before lane 1 fell. Throughout it both lane
+heads were completing contributions of different slots (slot 33 on lane 0 and
+slot 28 on lane 1 when the lane fell). Neither was blocked by commit order, by
+the fold gap or by a busy slot. Both were held for room in the result queue,
+which freed one place only when the stream master took its head, once per
+eight-beat packet. The scheduler therefore issued one completing pass every
+eight cycles for both lanes together, and lane 1 filled its four entries with
+three frames waiting at its head and a fourth in commit.
+
+The four buffer entries of a lane cannot absorb that. An entry is taken at the
+header beat and freed by the read of group 3, 19 cycles later when the head
+does not wait (see `The lane head and the pass`_). At one frame every nine
+cycles four entries give each frame 36 cycles, so a head can wait about 17
+cycles before the lane runs out of entries. With the queue full the scheduler
+issues one completing pass per eight-beat packet for both lanes together, so
+each lane gets one about every 16 cycles while it receives one every nine. A lane's backlog then grows by one frame about every
+20 cycles (1/9 - 1/16 = 7/144 a cycle), and the spare entries are gone after
+a few tens of cycles.
+
+Such bursts come from the workers' self-clocking. On average a two-worker flow
+completes one slot per two contributions, so both lanes at line rate make 1/9
+of a result a cycle, below the 1/8 that the port sends. But when one rank of a
+flow has sent its window ahead of the other, every contribution of the other
+rank completes a slot, and the two lanes complete up to 2/9 of a slot a cycle.
+The results that the port cannot take yet must wait somewhere, and with eight
+places in the queue they waited in the lane buffers.
+
+Fix and queue depth
+~~~~~~~~~~~~~~~~~~~
+
+The result queue holds descriptors only, while the result waits in the result
+store by slot, so depth is cheap there. We give the queue one place per slot
+and drop the hold for room. Two bounds set the depth.
+
+#. Any traffic. A result descriptor is pending from its push until its last
+   beat leaves the port, and the busy hold keeps a completing or abort pass
+   back while its slot is pending. No slot has two pending descriptors, so the
+   queue never holds more than 128.
+#. Use case 1 with two-worker groups. A slot is pending, half full (one of its
+   two contributions applied), or empty, and never pending and half full at
+   once, because a worker sends *s* + *W* only after it holds the result of
+   *s*, which has then left the port. With P pending and H half-full slots,
+   P + H is at most 128. Take F = P + H/2. Every contribution raises F by 1/2,
+   because it either makes a slot half full or completes one, and every result
+   that leaves lowers it by 1. The lanes bring at most two contributions in
+   nine cycles, so F rises by at most 1/9 a cycle, and it falls by 1/8 a cycle
+   while the port sends. F is at most 64 while nothing is pending, and it can
+   grow by about 30/9 while the port waits for the first fold of a burst, so P
+   never exceeds F, about 68. The worst case is every flow's rank 0 with a full
+   window of 16 sent before rank 1 starts. Rank 1 completes the 128 slots in
+   576 cycles while the port sends about 68 results, so about 60 wait at the
+   peak.
+
+We take the first bound, 128 (``RESULT_QUEUE_DEPTH = NUM_SLOTS``), rather than
+about 68 from the second, so that no traffic reaches a hold for room. A group
+of one worker, for example, completes a slot with every contribution and fills
+the queue up to its window. The queue is a ring in two ``fakeregfile_128x64``
+macros with a head register, a pending bit per slot and a pending count per
+flow (see `Queues`_). The old queue was a shift queue of eight descriptors and
+an input stage in flops, all of them compared against three slot queries and
+one flow query every cycle. That would not scale to 128 at 400 MHz, so the
+busy and flow queries now index the pending state instead.
+
+Egress backpressure still reaches the lanes, now through the busy hold. With
+the port stalled, a one-worker flow with W = 4 completes seq 0 to 3 in its
+slots 0 to 3, and all four results are pending. Its seq 4 maps to slot 0 again
+and waits at the lane head, held because the result of seq 0 is still pending.
+The lane buffers then fill and ``tready`` falls. When the port resumes, seq 0
+leaves, slot 0 is no longer pending and the pass of seq 4 issues.
+
+The waiting moves from the lane buffers into the queue, and every queued
+result adds eight cycles to the latency of those behind it. In the worst burst
+above a result waits about 60 x 8 = 480 cycles, so the 128-cycle latency of
+the requirement holds only while fewer than about 11 results are queued
+((128 - 37) / 8). The ``burst`` test of ``make test`` is that case. It takes
+all 128 results without lowering ``tready``, and its last results leave 486
+cycles after their ``tlast``.
+
+Holds checked against the new queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Rule
+     - How it holds
+   * - Fold gap and commit order
+     - Unchanged. Both come from the scheduler's own history and the lane
+       entries.
+   * - No two result sends of one slot
+     - The pending bit is set at the push, one cycle after the decision, and
+       cleared by the last beat at the port. It is visible two cycles after
+       the decision, and the next decision on any slot is at least four
+       cycles after it.
+   * - A stored result is never overwritten while a send of it is queued or
+       streaming
+     - A result send is covered by its pending bit. A re-send, or a send in
+       the stream master, of another sequence number is found by the search
+       of the 15 entries. The store clears the slot's valid bit at the push,
+       after the busy hold has let the pass go.
+   * - A re-send waits without blocking the result queue
+     - Unchanged. The stream master takes only a head that can start, and the
+       re-send queue is separate.
+   * - A re-send reads the store only on a tag match
+     - Unchanged. Its head starts only when the slot is valid and the stored
+       flow and sequence number equal its own.
+   * - A re-send of the pending sequence number does not hold its own fold
+     - The search counts re-sends of another sequence number only, and the
+       pending bit never belongs to the query's own sequence number.
+   * - Abort passes
+     - Held by the same fold gap and busy rules. The abort's descriptor is
+       pushed in the cycle after the walker's request is taken, while the
+       walker settles, and its pending bit is set from the next cycle, when
+       the walker's egress step first asks the flow query.
+   * - Room in the result queue
+     - No longer a hold. A push into a full ring would need a 129th pending
+       slot.
 
 Teardown
 --------
@@ -683,8 +860,8 @@ below, one flow at a time, taking the lowest-numbered draining flow first.
      - Waits one cycle, so that the descriptor of the last abort is in the
        result queue.
    * - Egress
-     - Waits until the flow query shows no queued or streaming send of the
-       flow.
+     - Waits until the flow query shows no pending result send and no queued
+       or streaming re-send of the flow.
    * - Release
      - Frees the slots of the range and sets the flow idle. Teardown-done
        pulses to the control unit one cycle later.
@@ -741,6 +918,10 @@ Budgets
    * - Egress
      - A result is eight beats. Two-worker groups with both lanes at line rate
        complete one slot every nine cycles, which loads the port to 8/9.
+   * - Result queue
+     - 128 descriptors, one per slot, so it never fills. Use case 1 traffic
+       with two-worker groups can queue about 68 at most (see `Fix and queue
+       depth`_).
    * - Latency, unloaded
      - 37 cycles from ``tlast`` to the first result beat, the sum of the fixed
        stages listed in `The lane head and the pass`_ (requirement 80). An
@@ -757,4 +938,7 @@ A burst in which both lanes complete two-worker slots back to back makes
 results at twice the rate of the single 256-bit port. The result queue then
 grows and the latency of the later results passes 128 cycles, which no single
 egress of this width can avoid. The top-level tests measure the latency of each
-result, in this burst as well as with use case 1 traffic.
+result, in this burst as well as with use case 1 traffic. In ``make test`` the
+``burst`` test (eight flows of two workers with W = 16, rank 0 first) takes its
+128 results without lowering ``tready`` and measures at most 486 cycles, and
+the ``latency`` test measures at most 54 cycles with both lanes saturated.
