@@ -27,8 +27,7 @@ class ina_model_tests extends ina_directed_tests;
   ina_model_packet_log packet_log;
   outcome_e timed_outcomes[$];
 
-  // Completions that the result queue takes while the port is stalled
-  int unsigned queue_room;
+  // One-worker flow whose frames fill a lane behind a held head
   int fill_flow = -1;
   seq_t fill_next;
 
@@ -301,44 +300,40 @@ class ina_model_tests extends ina_directed_tests;
     if (quiet < 100) ina_report::fail($sformatf("%s: lanes never settled", what));
   endtask
 
-  // Completions stream into lane 0 against a stalled port until the lane
-  // stops. The lane then holds four frames, and the rest went into the queue.
-  task measure_queue_room();
-    int mark;
-    int unsigned accepted;
-    if (fill_flow < 0) setup_fill_flow();
-    wait_expected("before the queue measurement", RESULT_WAIT);
+  // Completes count sequences of a two-rank flow against a stalled port, so
+  // that their results stay pending and hold the next generation of each slot
+  task complete_pending(int flow, seq_t first, int count, string what);
     env.result_ready.ready_percent = 0;
     cycles(2);
-    mark = commit_log.frames.size();
-    for (int i = 0; i < 32; i++) send(fill_frame(), 0);
-    wait_lanes_stalled("queue measurement");
-    accepted = commit_log.frames.size() - mark;
-    ina_report::check(
-        env.lane_ports[0].tready === 1'b0 && !env.lanes[0].idle(), $sformatf(
-        "lane 0 took %0d completions against a stalled result port without stopping", accepted));
-    queue_room = accepted > LANE_FRAMES ? accepted - LANE_FRAMES : 0;
-    ina_report::note($sformatf(
-                     "stalled port: lane 0 took %0d completions, so the result queue takes %0d",
-                     accepted,
-                     queue_room
-                     ));
-    ina_report::check(queue_room != 0, "the result queue took no completion");
-    env.result_ready.ready_percent = 100;
-    wait_expected("queue measurement", 3000);
-  endtask
-
-  // Stalls the port and fills the result queue exactly
-  task fill_result_queue(string what);
-    env.result_ready.ready_percent = 0;
-    cycles(2);
-    for (int i = 0; i < int'(queue_room); i++) send(fill_frame(), i % 2);
+    for (int i = 0; i < count; i++)
+      for (int r = 0; r < 2; r++) send(make_frame(flow, first + seq_t'(i), r), r);
     wait_lanes_bounded(what);
     cycles(40);
   endtask
 
+  // Fills the lane behind a completing head that the busy hold should keep
+  // back. With the port stalled, tready falls only if the head stays.
+  task check_head_held(int lane, string what);
+    int unsigned frames = 0;
+    while (frames < LANE_FRAMES && env.lane_ports[lane].tready === 1'b1) begin
+      send(fill_frame(), lane);
+      wait_lane_idle(lane, what);
+      cycles(4);
+      frames++;
+    end
+    cycles(20);
+    ina_report::check(env.lane_ports[lane].tready === 1'b0, $sformatf(
+                      "%s: lane %0d took %0d frames behind the completing head without stopping",
+                      what,
+                      lane,
+                      frames
+                      ));
+  endtask
+
   // Duplicate of the completing contribution committed before the
-  // completing pass issues: unloaded, port stalled for 50 cycles, full queue
+  // completing pass issues: unloaded, port stalled for 50 cycles, and the
+  // pass held at its lane head by the slot's pending previous result. The
+  // last case used to be a full result queue, which can no longer fill.
   task resend_race();
     int completing_ends[3] = '{0, 1, 3};
     int copy_ends[4] = '{9, 10, 12, 15};
@@ -348,7 +343,7 @@ class ina_model_tests extends ina_directed_tests;
 
     add_directed_flow(flow, 1, 2);
     seq = configs[flow].start;
-    measure_queue_room();
+    setup_fill_flow();
     for (int mode = 0; mode < 3; mode++) begin
       foreach (completing_ends[a]) begin
         foreach (copy_ends[e]) begin
@@ -359,9 +354,15 @@ class ina_model_tests extends ina_directed_tests;
           int ends[$];
           string what;
           if (mode == 2 && e > 1) continue;
+
+          // Both slots of the flow complete once more and stay pending
+          if (mode == 2) begin
+            complete_pending(flow, seq, 2, "previous generation");
+            seq = seq + 2;
+          end
           what = $sformatf(
               "%s, seq %0d: rank 1 on lane 1 at 0, rank 0 on lane 0 at %0d, its copy on lane 1 at %0d",
-              mode == 0 ? "unloaded" : mode == 1 ? "port stalled" : "full queue",
+              mode == 0 ? "unloaded" : mode == 1 ? "port stalled" : "slot busy",
               seq,
               completing_ends[a],
               copy_ends[e]
@@ -378,7 +379,6 @@ class ina_model_tests extends ina_directed_tests;
               release_port_after(59);
             join_none
           end
-          if (mode == 2) fill_result_queue(what);
           send_timed(frames, lanes, ends, what);
 
           // Lane 0 commits first when both end in one cycle
@@ -391,6 +391,7 @@ class ina_model_tests extends ina_directed_tests;
           end
           expect_outcome(2, OUTCOME_RETRANSMIT, what);
           if (mode == 2) begin
+            check_head_held(completing_ends[a] == 0 ? 1 : 0, what);
             cycles(50);
             env.result_ready.ready_percent = 100;
           end
@@ -404,7 +405,9 @@ class ina_model_tests extends ina_directed_tests;
   endtask
 
   // A re-send requested while the next generation is still being folded, or
-  // before its completing pass can issue against a full result queue
+  // while its completing pass waits at the lane head for the pending result
+  // of the previous generation. The last case used to wait on a full result
+  // queue, which can no longer fill.
   task resend_tag();
     int completing_lanes[11] = '{0, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
     int copy_ends[11] = '{0, 1, 1, 2, 2, 4, 4, -1, -1, -2, -3};
@@ -414,7 +417,7 @@ class ina_model_tests extends ina_directed_tests;
 
     add_directed_flow(flow, 1, 2);
     q = configs[flow].start;
-    measure_queue_room();
+    setup_fill_flow();
     for (int mode = 0; mode < 3; mode++) begin
       foreach (copy_ends[c]) begin
         ina_frame earlier[2];
@@ -429,7 +432,7 @@ class ina_model_tests extends ina_directed_tests;
         if (mode == 2 && !(c inside {1, 2, 7, 8})) continue;
         what = $sformatf(
             "%s, seq %0d completing on lane %0d at 0, %s on lane %0d at %0d",
-            mode == 0 ? "unloaded" : mode == 1 ? "port stalled" : "full queue",
+            mode == 0 ? "unloaded" : mode == 1 ? "port stalled" : "slot busy",
             q + 2,
             lane,
             previous ? $sformatf(
@@ -439,12 +442,22 @@ class ina_model_tests extends ina_directed_tests;
             copy_ends[c]
         );
 
-        // Generation q, then the first contribution of q + 2 in the same slot
+        // Generation q, then the first contribution of q + 2 in the same slot.
+        // With the slot busy, the result of q stays pending until the end.
+        if (mode == 2) begin
+          env.result_ready.ready_percent = 0;
+          cycles(2);
+        end
         foreach (earlier[r]) begin
           earlier[r] = frame_with_flag(flow, q, r, cases % 2 == 0);
           send(earlier[r], r);
         end
-        wait_expected(what, RESULT_WAIT);
+        if (mode == 2) begin
+          wait_lanes_bounded(what);
+          cycles(40);
+        end else begin
+          wait_expected(what, RESULT_WAIT);
+        end
         send_one(frame_with_flag(flow, q + 2, 0, cases % 2 == 1), 0, OUTCOME_NEW, what);
         cycles(10);
 
@@ -459,11 +472,11 @@ class ina_model_tests extends ina_directed_tests;
             release_port_after(59);
           join_none
         end
-        if (mode == 2) fill_result_queue(what);
         send_timed(frames, lanes, ends, what);
         expect_outcome(0, OUTCOME_COMPLETE, what);
         expect_outcome(1, OUTCOME_RETRANSMIT, what);
         if (mode == 2) begin
+          check_head_held(lane, what);
           cycles(50);
           env.result_ready.ready_percent = 100;
         end
@@ -573,12 +586,16 @@ class ina_model_tests extends ina_directed_tests;
     end
   endtask
 
-  // Port stalled while more slots complete than the result queue and both
-  // lane buffers hold, across several flows
+  // Port stalled while more slots complete than the flows' windows and both
+  // lane buffers hold, across several flows. The result queue has a place
+  // for every slot and no longer fills, so the hold for room in it is gone.
+  // Instead each flow runs past its window, and the completing contribution
+  // of seq + W waits at its lane head for the pending result of seq.
   task queue_hold();
     int unsigned groups[4] = '{1, 1, 2, 3};
-    int unsigned windows[4] = '{4, 3, 4, 3};
+    int unsigned windows[4] = '{2, 1, 2, 1};
     int flows[4];
+    int unsigned slots = 0;
     seq_t next[4];
     int unsigned completions;
     int unsigned made = 0;
@@ -589,12 +606,11 @@ class ina_model_tests extends ina_directed_tests;
     foreach (flows[i]) begin
       add_directed_flow(flows[i], windows[i], groups[i]);
       next[i] = configs[flows[i]].start;
+      slots += configs[flows[i]].window();
     end
-    measure_queue_room();
-    completions = queue_room + 2 * LANE_FRAMES + 6;
-    if (completions < 9) completions = 9;
+    completions = slots + 2 * LANE_FRAMES + 6;
 
-    // Every flow stays inside its first window, as stalled workers would
+    // Workers would wait for their results, but these send on
     completed_before = env.model.completed;
     results_before = count_packets(KIND_RESULT);
     env.result_ready.ready_percent = 0;
@@ -617,8 +633,9 @@ class ina_model_tests extends ina_directed_tests;
                      env.model.completed - completed_before
                      ));
     ina_report::check(
-        env.monitor.ready_low_with_valid[0] + env.monitor.ready_low_with_valid[1] != 0,
-        "no lane backpressure with the result queue and both lane buffers full");
+        env.monitor.ready_low_with_valid[0] + env.monitor.ready_low_with_valid[1] != 0
+        && !env.lanes_idle(),
+        "no lane backpressure with completing heads waiting for their pending results");
     cycles(300);
     env.monitor.count_ready = 0;
     check_ready(0);
@@ -636,7 +653,8 @@ class ina_model_tests extends ina_directed_tests;
   endtask
 
   // Flow B's first contributions wait on lane 0 behind flow A's completing
-  // head, held by a full result queue, while the rest arrive on lane 1
+  // head, held by the pending result of A's previous generation in its slot,
+  // while the rest arrive on lane 1
   task order_behind_held_head();
     int   flow_a;
     int   groups [2] = '{8, 12};
@@ -644,7 +662,6 @@ class ina_model_tests extends ina_directed_tests;
 
     add_directed_flow(flow_a, 1, 2);
     a = configs[flow_a].start;
-    measure_queue_room();
     foreach (groups[g]) begin
       int   group = groups[g];
       int   flow_b;
@@ -660,15 +677,16 @@ class ina_model_tests extends ina_directed_tests;
         for (int r = 0; r < group; r++) send(make_frame(flow_b, b, r), r % 2);
         wait_expected(what, RESULT_WAIT);
 
-        send_one(make_frame(flow_a, a, 0), 1, OUTCOME_NEW, what);
+        // A's seq a completes against the stalled port and stays pending
+        complete_pending(flow_a, a, 1, what);
+        send_one(make_frame(flow_a, a + 2, 0), 1, OUTCOME_NEW, what);
         cycles(20);
-        fill_result_queue(what);
 
         // Commit order gives k: the three on lane 0 first, then lane 1
         ranks.delete();
         for (int r = 0; r < group; r++) ranks.push_back(r);
         ranks.shuffle();
-        env.lanes[0].send(make_frame(flow_a, a, 1));
+        env.lanes[0].send(make_frame(flow_a, a + 2, 1));
         for (int k = 0; k < group; k++) begin
           frame = make_frame(flow_b, b + 2, ranks[k]);
           // Phase p sees -max, max, max from k = p, p + 4, p + 8, which
@@ -687,6 +705,8 @@ class ina_model_tests extends ina_directed_tests;
           end
         end
         cycles(120);
+        ina_report::check(env.lane_ports[0].tready === 1'b0, $sformatf(
+                          "%s: lane 0 took frames behind the completing head of flow A", what));
         ina_report::check(
             env.lane_ports[1].tready === 1'b0 && !env.lanes[1].idle(), $sformatf(
             "%s: lane 1 kept taking frames while older ones of its slot waited on lane 0", what));
@@ -695,7 +715,7 @@ class ina_model_tests extends ina_directed_tests;
         if (group > 8)
           for (int p = 0; p < 3; p++)
           expect_model(flow_b, b + 2, p, FP32_MAX_FINITE, "-max, max, max in commit order");
-        a = a + 1;
+        a = a + 4;
         b = b + 4;
       end
     end
