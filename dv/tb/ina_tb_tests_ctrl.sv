@@ -498,16 +498,17 @@ class ina_ctrl_tests;
     check_counters("after the re-send and teardown case");
   endtask
 
-  // A completing contribution waits behind a full result queue while its flow is torn down
+  // A completing contribution still waits in a lane when its flow is torn
+  // down, with no send of the flow queued. We hold it on lane 0 behind flow
+  // 50's seq 4, which waits for the pending result of seq 0 in its slot. A
+  // completing head can no longer wait at the head of a lane without a send of
+  // its own flow queued, because the result queue has a place for every slot.
   task teardown_stalled();
-    ina_flow_config filler = flow_settings(0, 6, 'b1, 8'h50, 0);
+    ina_flow_config filler = flow_settings(0, 2, 'b1, 8'h50, 0);
     ina_flow_config target = flow_settings(64, 1, 'b11, 8'h51, 7000);
     ina_flow_config other = flow_settings(80, 1, 'b11, 8'h53, 0);
     ina_flow_config replacement = flow_settings(64, 1, 'b11, 8'h52, 100);
-    longint unsigned committed;
-    longint unsigned start;
     longint unsigned teardown_cycle;
-    int unsigned filled;
     int unsigned code;
     bit [31:0] value;
     bit [63:0] active;
@@ -522,26 +523,18 @@ class ina_ctrl_tests;
     send(make_frame(51, 7000, 0), 1);
     wait_committed(51, "first contribution of flow 51");
 
-    // One-worker results until lane 0 stops: the result queue is then full
-    start  = tb_cycle;
-    filled = 0;
-    do begin
-      while (filled < 64 && env.lanes[0].pending.size() < 4) begin
-        send(make_frame(50, seq_t'(filled), 0), 0);
-        filled++;
-      end
-      committed = commits.committed(50);
-      cycles(100);
-    end while (commits.committed(
-        50
-    ) != committed && tb_cycle - start < wait_limit);
-    ina_report::note($sformatf("lane 0 stopped after %0d one-worker results with the egress stalled", committed));
-    ina_report::check(env.lane_ports[0].tready !== 1'b1 && env.lanes[0].busy, $sformatf(
-                      "lane 0 still takes frames after %0d results with the egress stalled", committed));
-
-    send(make_frame(51, 7000, 1), 1);
-    wait_committed(51, "completing contribution of flow 51");
+    // Seq 0 to 3 of flow 50 complete, seq 4 waits at the head of lane 0
+    for (int s = 0; s < 7; s++) send(make_frame(50, seq_t'(s), 0), 0);
+    wait_committed(50, "one-worker results");
     cycles(50);
+
+    // The completing contribution takes the last entry of lane 0
+    send(make_frame(51, 7000, 1), 0);
+    wait_committed(51, "completing contribution of flow 51");
+    send(make_frame(50, 7, 0), 0);
+    cycles(100);
+    ina_report::check(env.lane_ports[0].tready !== 1'b1 && env.lanes[0].busy,
+                      "lane 0 still takes frames, so flow 50's seq 4 did not wait for the pending result of seq 0");
     ina_report::check(!packets.last_cycle.exists(51), "flow 51 result left while the egress was stalled");
 
     port.write(REG_INT_STATUS, INT_TEARDOWN_DONE);
@@ -561,7 +554,7 @@ class ina_ctrl_tests;
     port.read(REG_INT_STATUS, value);
     ina_report::check(!value[INT_BIT_TEARDOWN_DONE], "teardown_done raised before the result of flow 51 left");
     port.flow_bits(active, draining);
-    ina_report::check(draining[51], "flow 51 left draining with its result still queued");
+    ina_report::check(draining[51], "flow 51 left draining with its completing contribution still in lane 0");
 
     // Egress recovers and everything drains
     env.result_ready.ready_percent = 100;
