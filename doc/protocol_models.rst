@@ -75,10 +75,15 @@ Each finding is a directed test in the top-level list.
    pipeline. The RTL's datapath reads late enough that four would do, and it
    keeps six.
 #. The hold for room in the result queue matters only when more slots
-   complete than the queue holds.
+   complete than the queue holds. The result queue now has a place for every
+   slot, so that hold is gone, and the finding's test instead stalls the port
+   while flows run past their windows, so that completing contributions wait
+   for the busy hold.
 #. The ordering hold never changed the state space of the small models. It
    matters when a slot's contributions wait behind another slot's held
-   completing pass on one lane while later ones arrive on the other.
+   completing pass on one lane while later ones arrive on the other. Its test
+   holds that pass by the pending result of its own slot's previous
+   generation.
 #. A done slot receiving ``d = -W`` is reachable, through an old duplicate
    after the next generation completed, and is stale.
 #. The re-send from an active slot at ``d = -W`` is needed for progress.

@@ -117,6 +117,12 @@ listed in the next section.
    * - Lane ``tready`` low only when every buffer entry is full
      - ``backpressure``, ``model_queue_hold``
      - ``lane_hold_cg.lane_cp``
+   * - A completing pass held while its slot's previous result waits on a
+       stalled port, with a re-send, a teardown or another slot's
+       contributions behind it (see `Holds with the result port stalled`_)
+     - ``model_resend_race``, ``model_resend_tag``, ``model_order``,
+       ``model_queue_hold``, ``teardown_stalled``
+     - ``lane_hold_cg.lane_cp``
    * - Setup checks in their order, command refusals, interrupts
      - ``registers``, ``regs``
      - ``command_cg.status_cp``, ``interrupt_cg.source_cp``
@@ -198,6 +204,60 @@ cycles apart. An element group is 16 elements (result beats 2 *g* and
    * - ``reset_cg``
      - Reset asserted with a lane mid-frame or quiet, a result packet open or
        not, and an APB transfer in flight or not.
+
+Holds with the result port stalled
+----------------------------------
+
+The result queue has a place for every slot, so it never fills and there is
+no hold for room in it. With the result port stalled, a completing or abort
+pass waits only for the busy hold, and the tests that need a held completing
+contribution reach it that way. They stall the port, complete a slot, and then
+send the next generation of the same slot, whose completing contribution waits
+at its lane head for the pending result. Workers that follow the protocol
+would wait for that result first, so this stimulus is outside the protocol
+but inside the classification rules. Each test checks at the lane ports that
+the hold happened: the lane behind the held head fills and its ``tready``
+falls while the port is stalled, so the test fails if the stimulus stops
+reaching its case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Case
+     - How the hold is reached
+   * - ``model_resend_race``
+     - A copy of the completing contribution commits while the completing
+       pass waits, and the pass must not wait for the re-send of its own
+       sequence number.
+     - The pending result of seq - 2 holds the completing pass of seq.
+       Frames of a one-worker flow fill the lane behind it.
+   * - ``model_resend_tag``
+     - A re-send of q + 2, or of q, is queued while the result store still
+       holds q and the completing pass of q + 2 waits.
+     - The pending result of q holds the completing pass of q + 2.
+   * - ``model_order``
+     - Flow B's first contributions wait on lane 0 behind flow A's held
+       completing head while the rest of B arrives on lane 1.
+     - The pending result of A's previous generation in the same slot holds
+       A's head. Both lanes must stop.
+   * - ``model_queue_hold``
+     - The hold for room in the result queue. It no longer exists and cannot
+       be reached, because a push into a full queue would need a 129th
+       pending slot. The test keeps the nearest case: four flows run past
+       their windows against a stalled port, their completing heads wait for
+       the busy hold, both lanes fill, and every result arrives once the
+       port resumes.
+     - Each flow's seq + W waits for the pending result of seq.
+   * - ``teardown_stalled``
+     - A completing contribution of a torn-down flow still waits in a lane
+       while no send of the flow is queued, so only the rule on waiting
+       contributions keeps the flow draining. The earlier form, with the
+       contribution at the head of its lane, can no longer occur, because a
+       busy hold on a head always has a send of the head's own flow queued.
+     - The contribution waits on lane 0 behind flow 50's seq 4, which waits
+       for the pending result of seq 0 in its slot. Lane 0 must stop.
 
 Teardown against a commit in C4
 -------------------------------
