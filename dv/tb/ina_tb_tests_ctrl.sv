@@ -734,6 +734,7 @@ class ina_ctrl_tests;
     foreach (states_before[s]) begin
       ina_slot slot = env.model.slots[TEARDOWN_C4_BASE+s];
       ina_packet probe = new();
+      ina_packet waiting[$];
       string key;
       if (states_before[s] != SLOT_ACTIVE) continue;
       probe.kind = KIND_ABORTED;
@@ -745,8 +746,12 @@ class ina_ctrl_tests;
         ina_report::fail($sformatf("%s: aborted result %s not expected before the replay", when, key));
         continue;
       end
-      probe = scoreboard.expected[key].pop_back();
-      if (scoreboard.expected[key].size() == 0) scoreboard.expected.delete(key);
+      // A queue inside an associative array is popped through a copy, because
+      // one of our simulators refuses pop_back on it in place.
+      waiting = scoreboard.expected[key];
+      probe = waiting.pop_back();
+      if (waiting.size() == 0) scoreboard.expected.delete(key);
+      else scoreboard.expected[key] = waiting;
       scoreboard.outstanding--;
       scoreboard.expected_kind[KIND_ABORTED]--;
       if (probe.invalid) scoreboard.expected_invalid--;
