@@ -4,8 +4,11 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 read only the requirements and the plan. They worked concrete cases through
 the plan and reported the faults they could show. A second review of the plan
-added four more cases. The table keeps each case, how serious it was, what
-changed in the design, and the test that covers it. A test named here is in
+added four more cases. A later change, which gave the result queue one place
+per slot, dropped its hold for room and registered the scheduler's result
+descriptor, was reviewed in the same way by reviewers who had no part in it,
+and its three rows close the table. The table keeps each case, how serious it
+was, what changed in the design, and the test that covers it. A test named here is in
 ``dv/tests/top.list`` unless the column says otherwise.
 
 .. list-table::
@@ -121,3 +124,71 @@ changed in the design, and the test that covers it. A test named here is in
      - serious
      - The hold counts only sends of another sequence number.
      - ``model_resend_race``
+   * - The result port is held low and a one-worker flow with a window of 32
+       sends 32 contributions on lane 0, expecting a full result queue to stop
+       the lane. With one place per slot every result is queued, no head is
+       held, and lane 0 never stops. ``teardown_stalled``,
+       ``model_resend_race``, ``model_resend_tag``, ``model_queue_hold`` and
+       ``model_order`` fail on that check, and all five passed before the
+       change. Their stalled cases, a completing head held during a teardown
+       and a duplicate that meets a held completing pass, are no longer
+       reached.
+     - serious
+     - None in the design. The tests must hold a completing head through the
+       busy hold instead, with a flow that sends past its window so that seq
+       *s* + *W* waits behind the pending result of *s*. A scratch copy of
+       ``teardown_stalled`` built that way passed. Flow 51 (W = 2) completed
+       seq 7000 against the stalled port, the completing head of 7002 waited
+       at the lane 1 head, teardown-done waited for both results, and the
+       freed range then took a new flow. Until the five tests are reworked
+       they are known failures.
+     - the five tests named, once reworked
+   * - The ``burst`` test now measures at most 486 cycles, with 102 of its 128
+       results over 128 cycles and lane ``tready`` never low. Before the
+       change it measured 125 cycles, because the results waited in the lane
+       buffers before their ``tlast``. The budget table of the
+       microarchitecture still gives 45 to 76 cycles for use case 1 traffic,
+       next to a queue of about 68 results for the same traffic with
+       two-worker groups, and the README still gives 125 cycles for the
+       burst.
+     - minor
+     - The budget row gives the measured figures (54 cycles in ``latency``,
+       117 in ``lockstep_pairs``, 486 in ``burst``) and names the traffic
+       that passes 128 cycles. The README row follows. If the burst counts as
+       saturated lockstep traffic, its latency is a missed target and goes in
+       the known issues.
+     - ``burst``, ``latency``, ``lockstep_pairs``
+   * - The pipeline model of the protocol models still holds a completing pass
+       for room in a one-entry result queue, and counts a queued result only
+       when its sequence number differs. The design now has neither rule, so
+       the model no longer checks the holds that the design uses.
+     - minor
+     - The model's result queue gets one place per slot without the hold,
+       and a queued or streaming result counts for every sequence number. A
+       copy with these edits was prepared but not run, because the model
+       checker is not installed on the machine used for this review.
+     - ``make model``, once updated
+
+The following cases were worked through the change with no fault found.
+Every decision is at least four cycles after the previous one, and the
+pending bit of a pushed slot is set two cycles after its decision, so no
+busy query misses a descriptor that is still in the scheduler's register.
+The teardown walker's flow query covers that register and sees the pending
+count from its egress step on. A completing pass and an abort of the same
+generation cannot meet, because the slot is done at commit and the walker
+aborts only active slots, while a pass of the next generation waits on the
+pending bit until the last beat has left. The store still clears the slot in
+the cycle after the decision, long before the first group write of its fold,
+and a re-send of that seq arriving meanwhile finds the older seq stored and
+waits without blocking results. The release is taken at the handshake of the
+last beat, so a stall on that beat keeps the slot pending and the beat in the
+search. A push of the released slot in the same cycle cannot happen, because
+the decision one cycle earlier saw the bit set, and a push and a release of
+one flow in one cycle leave its count unchanged. The one reset clears the
+ring pointers, bits, counts and stream together. The burst figures of the
+microarchitecture (about 60 results waiting, about 480 cycles) agree with the
+486 cycles that ``burst`` measures. With the port stalled, a head whose slot
+is pending waits, the lanes fill, and everything drains when the port
+resumes, as the scratch run above showed. The checks run for this review
+were ``make lint``, ``make elab`` and the top-level list in the simulator,
+where 39 tests passed and the five above failed.
