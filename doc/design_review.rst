@@ -189,6 +189,11 @@ ring pointers, bits, counts and stream together. The burst figures of the
 microarchitecture (about 60 results waiting, about 480 cycles) agree with the
 486 cycles that ``burst`` measures. With the port stalled, a head whose slot
 is pending waits, the lanes fill, and everything drains when the port
-resumes, as the scratch run above showed. The checks run for this review
+resumes, as the scratch run above showed. In another scratch copy with the
+queue measurement of the model tests skipped, ``model_resend_race`` and
+``model_resend_tag`` passed every timing of a duplicate around the completing
+pass, including the cycle in which the descriptor is still in the register,
+and ``model_order`` and ``model_queue_hold`` failed only on their checks that
+a lane stops, with no result mismatch. The checks run for this review
 were ``make lint``, ``make elab`` and the top-level list in the simulator,
 where 39 tests passed and the five above failed.
