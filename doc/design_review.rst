@@ -129,20 +129,20 @@ was, what changed in the design, and the test that covers it. A test named here 
        the lane. With one place per slot every result is queued, no head is
        held, and lane 0 never stops. ``teardown_stalled``,
        ``model_resend_race``, ``model_resend_tag``, ``model_queue_hold`` and
-       ``model_order`` fail on that check, and all five passed before the
-       change. Their stalled cases, a completing head held during a teardown
-       and a duplicate that meets a held completing pass, are no longer
-       reached.
+       ``model_order`` failed on that check at the change, and all five
+       passed before it. Their stalled cases, a completing head held during a
+       teardown and a duplicate that meets a held completing pass, were no
+       longer reached.
      - serious
-     - None in the design. The tests must hold a completing head through the
-       busy hold instead, with a flow that sends past its window so that seq
-       *s* + *W* waits behind the pending result of *s*. A scratch copy of
-       ``teardown_stalled`` built that way passed. Flow 51 (W = 2) completed
-       seq 7000 against the stalled port, the completing head of 7002 waited
-       at the lane 1 head, teardown-done waited for both results, and the
-       freed range then took a new flow. Until the five tests are reworked
-       they are known failures.
-     - the five tests named, once reworked
+     - None in the design. The five tests now hold the completing head
+       through the busy hold, with the next generation of a slot whose result
+       is pending, and check that the lane behind it stops. A scratch copy of
+       ``teardown_stalled`` built that way before the rework had already
+       passed. Flow 51 (W = 2) completed seq 7000 against the stalled port,
+       the completing head of 7002 waited at the lane 1 head, teardown-done
+       waited for both results, and the freed range then took a new flow.
+     - ``teardown_stalled``, ``model_resend_race``, ``model_resend_tag``,
+       ``model_queue_hold``, ``model_order``
    * - The ``burst`` test now measures at most 486 cycles, with 102 of its 128
        results over 128 cycles and lane ``tready`` never low. Before the
        change it measured 125 cycles, because the results waited in the lane
@@ -195,5 +195,6 @@ queue measurement of the model tests skipped, ``model_resend_race`` and
 pass, including the cycle in which the descriptor is still in the register,
 and ``model_order`` and ``model_queue_hold`` failed only on their checks that
 a lane stops, with no result mismatch. The checks run for this review
-were ``make lint``, ``make elab`` and the top-level list in the simulator,
-where 39 tests passed and the five above failed.
+were ``make lint``, ``make elab`` and the top-level list in the simulator.
+At the change, 39 tests passed and the five above failed. After their
+rework, the five pass.
