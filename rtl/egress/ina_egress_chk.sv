@@ -72,8 +72,8 @@ module ina_egress_chk
   logic                                               clear_in_use;
   logic                                               query_flow_pending;
 
-  // Round robin skips of a head that could start
-  logic             [     QUEUES-1:0]                 head_can_start;
+  // Heads whose result is in the store, and round robin skips of them
+  logic             [     QUEUES-1:0]                 head_stored;
   logic             [     QUEUES-1:0]                 skipped_q;
 
   default clocking cb @(posedge clk);
@@ -165,21 +165,26 @@ module ina_egress_chk
     end
   end
 
-  // Fairness bookkeeping
+  // A head can start once the datapath has written group 0 of its seq since
+  // the push of its flow on the slot. We rebuild that from the pushes and
+  // writes seen here rather than from the store lookup, so the stream's start
+  // rule and the lookup are both checked against state of our own.
   always_comb begin
     for (int unsigned queue = 0; queue < QUEUES; queue++) begin
-      head_can_start[queue] = queue_stream_valid[queue] && store_stream_valid[queue]
-                              && (store_stream_flow[queue] == queue_stream_head[queue].flow)
-                              && (store_stream_seq[queue] == queue_stream_head[queue].seq);
+      head_stored[queue] = queue_stream_valid[queue]
+          && written_groups_q[queue_stream_head[queue].slot][0]
+          && (written_seq_q[queue_stream_head[queue].slot] == queue_stream_head[queue].seq)
+          && (pushed_flow_q[queue_stream_head[queue].slot] == queue_stream_head[queue].flow);
     end
   end
 
+  // Fairness bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skipped_q <= '0;
     end else begin
       for (int unsigned queue = 0; queue < QUEUES; queue++) begin
-        if (stream_queue_pop[queue] || !head_can_start[queue]) begin
+        if (stream_queue_pop[queue] || !head_stored[queue]) begin
           skipped_q[queue] <= 1'b0;
         end else if (stream_queue_pop[QUEUES-1-queue]) begin
           skipped_q[queue] <= 1'b1;
@@ -265,11 +270,17 @@ module ina_egress_chk
     assert property (stream_queue_pop[queue] |-> queue_stream_valid[queue]);
 
     a_pop_can_start :
-    assert property (stream_queue_pop[queue] |-> head_can_start[queue]);
+    assert property (stream_queue_pop[queue] |-> head_stored[queue]);
 
     a_round_robin :
-    assert property (skipped_q[queue] && head_can_start[queue] |->
-      !stream_queue_pop[QUEUES-1-queue]);
+    assert property (skipped_q[queue] && head_stored[queue] |-> !stream_queue_pop[QUEUES-1-queue]);
+
+    a_lookup_matches_writes :
+    assert property (queue_stream_valid[queue] |->
+      (store_stream_valid[queue] == written_groups_q[queue_stream_head[queue].slot][0])
+      && (!store_stream_valid[queue]
+          || ((store_stream_seq[queue] == written_seq_q[queue_stream_head[queue].slot])
+              && (store_stream_flow[queue] == pushed_flow_q[queue_stream_head[queue].slot]))));
   end
 
   // Result store
