@@ -168,29 +168,23 @@ module ina_commit_chk
     end
   end
 
-  always_comb begin
-    abort_lane_busy = 1'b0;
+  // An applied entry of the flow still waits in a lane
+  function automatic logic lanes_hold_flow(
+      input ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] entries,
+      input logic [FLOW_W-1:0] flow);
+    logic held = 1'b0;
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        if (ingress_commit_entries[lane][entry].waiting
-            && (ingress_commit_entries[lane][entry].flow == commit_sched_abort.flow)) begin
-          abort_lane_busy = 1'b1;
+        if (entries[lane][entry].waiting && (entries[lane][entry].flow == flow)) begin
+          held = 1'b1;
         end
       end
     end
-  end
+    return held;
+  endfunction
 
-  always_comb begin
-    release_lane_busy = 1'b0;
-    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        if (ingress_commit_entries[lane][entry].waiting
-            && (ingress_commit_entries[lane][entry].flow == release_flow)) begin
-          release_lane_busy = 1'b1;
-        end
-      end
-    end
-  end
+  assign abort_lane_busy   = lanes_hold_flow(ingress_commit_entries, commit_sched_abort.flow);
+  assign release_lane_busy = lanes_hold_flow(ingress_commit_entries, release_flow);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
