@@ -37,15 +37,11 @@ module ina_ingress_chk
 
   localparam int unsigned FIELDS_W = $bits(frame_fields_t);
 
+  // Request fields, then the verdict as the commit gave it
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
     logic [SEQ_W-1:0]        seq;
-    logic [STAMP_W-1:0]      stamp;
-    logic [SLOT_W-1:0]       slot;
-    logic [COUNT_W-1:0]      count;
-    logic                    complete;
-    logic [GTAG_W-1:0]       group_tag;
-    logic [MASK_W-1:0]       mask;
+    ina_verdict_t            verdict;
   } shadow_entry_t;
 
   default clocking cb @(posedge clk);
@@ -170,12 +166,7 @@ module ina_ingress_chk
         wait_entry[wait_count[ENTRY_W-1:0]] = commit_ingress_verdict.entry;
         wait_count = wait_count + OWNED_W'(1);
         waiting_q[commit_ingress_verdict.entry] <= 1'b1;
-        shadow_q[commit_ingress_verdict.entry].stamp <= commit_ingress_verdict.stamp;
-        shadow_q[commit_ingress_verdict.entry].slot <= commit_ingress_verdict.slot;
-        shadow_q[commit_ingress_verdict.entry].count <= commit_ingress_verdict.count;
-        shadow_q[commit_ingress_verdict.entry].complete <= commit_ingress_verdict.complete;
-        shadow_q[commit_ingress_verdict.entry].group_tag <= commit_ingress_verdict.group_tag;
-        shadow_q[commit_ingress_verdict.entry].mask <= commit_ingress_verdict.mask;
+        shadow_q[commit_ingress_verdict.entry].verdict <= commit_ingress_verdict;
       end
 
       if (dp_ingress_rd_valid && dp_ingress_rd.last) begin
@@ -280,12 +271,12 @@ module ina_ingress_chk
   assert property (ingress_sched_head.valid |->
       ingress_sched_head.flow == head_expected.flow
       && ingress_sched_head.seq == head_expected.seq
-      && ingress_sched_head.stamp == head_expected.stamp
-      && ingress_sched_head.slot == head_expected.slot
-      && ingress_sched_head.count == head_expected.count
-      && ingress_sched_head.complete == head_expected.complete
-      && ingress_sched_head.group_tag == head_expected.group_tag
-      && ingress_sched_head.mask == head_expected.mask);
+      && ingress_sched_head.stamp == head_expected.verdict.stamp
+      && ingress_sched_head.slot == head_expected.verdict.slot
+      && ingress_sched_head.count == head_expected.verdict.count
+      && ingress_sched_head.complete == head_expected.verdict.complete
+      && ingress_sched_head.group_tag == head_expected.verdict.group_tag
+      && ingress_sched_head.mask == head_expected.verdict.mask);
 
   a_head_held :
   assert property (ingress_sched_head.valid && !sched_ingress_pop |=> $stable(ingress_sched_head));
@@ -296,8 +287,8 @@ module ina_ingress_chk
 
     a_waiting_fields :
     assert property (ingress_sched_entries[entry].waiting |->
-        ingress_sched_entries[entry].stamp == shadow_q[entry].stamp
-        && ingress_sched_entries[entry].slot == shadow_q[entry].slot
+        ingress_sched_entries[entry].stamp == shadow_q[entry].verdict.stamp
+        && ingress_sched_entries[entry].slot == shadow_q[entry].verdict.slot
         && ingress_sched_entries[entry].flow == shadow_q[entry].flow);
   end
 
