@@ -7,16 +7,6 @@ typedef enum int {
   ACCESS_WO
 } register_access_e;
 
-// The control tests name the CMD_STATUS codes after the register rather than the setup
-typedef setup_status_e command_status_e;
-localparam command_status_e STATUS_OK = SETUP_OK;
-localparam command_status_e STATUS_BUSY = SETUP_BUSY;
-localparam command_status_e STATUS_WINDOW = SETUP_WINDOW;
-localparam command_status_e STATUS_RANGE = SETUP_RANGE;
-localparam command_status_e STATUS_OVERLAP = SETUP_OVERLAP;
-localparam command_status_e STATUS_MASK = SETUP_MASK;
-localparam command_status_e STATUS_STATE = SETUP_STATE;
-
 localparam int unsigned INT_BIT_OP_DONE = 0;
 localparam int unsigned INT_BIT_OP_ERROR = 1;
 localparam int unsigned INT_BIT_TEARDOWN_DONE = 2;
@@ -99,10 +89,6 @@ class ina_ctrl_port extends ina_registers;
   ina_register_map map;
   int unsigned poll_limit = 4000;
 
-  // The tests set expect_no_wait and read access_cycle here, and access passes them on
-  bit expect_no_wait = 1;
-  longint unsigned access_cycle;
-
   // Interrupt line, sampled on every rising edge, and the number of that edge
   longint unsigned irq_rises[$];
   bit irq_level;
@@ -113,21 +99,10 @@ class ina_ctrl_port extends ina_registers;
     this.vif = vif;
     apb = new(vif);
     apb.wait_limit = WAIT_LIMIT;
+    apb.expect_no_wait = 1;
     apb.read_noise = 1;
     map = new();
   endfunction
-
-  task drive_idle();
-    apb.drive_idle();
-  endtask
-
-  // Bounded access phase, no wait states expected
-  virtual task access(input bit write, input bit [11:0] address, input bit [31:0] write_data,
-                      input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
-    apb.expect_no_wait = expect_no_wait;
-    apb.access(write, address, write_data, strobe, read_data, error);
-    access_cycle = apb.access_cycle;
-  endtask
 
   task watch_irq();
     forever begin

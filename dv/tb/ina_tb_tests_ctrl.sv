@@ -322,7 +322,7 @@ class ina_ctrl_tests;
     if (stall) env.result_ready.ready_percent = 0;
     port.write(REG_INT_STATUS, INT_TEARDOWN_DONE);
     port.teardown(flow, code);
-    teardown_cycle = port.access_cycle;
+    teardown_cycle = port.apb.access_cycle;
     port.flow_bits(active, draining);
     ina_report::check(!active[flow], $sformatf("%s: still active after the teardown op", when));
 
@@ -467,7 +467,7 @@ class ina_ctrl_tests;
 
     port.write(REG_INT_STATUS, INT_TEARDOWN_DONE);
     port.teardown(3, code);
-    teardown_cycle = port.access_cycle;
+    teardown_cycle = port.apb.access_cycle;
     cycles(100);
     port.read(REG_INT_STATUS, value);
     ina_report::check(!value[INT_BIT_TEARDOWN_DONE], "teardown_done raised while the re-send of 40 waits");
@@ -539,14 +539,14 @@ class ina_ctrl_tests;
 
     port.write(REG_INT_STATUS, INT_TEARDOWN_DONE);
     port.teardown(51, code);
-    teardown_cycle = port.access_cycle;
+    teardown_cycle = port.apb.access_cycle;
     port.flow_bits(active, draining);
     ina_report::check(!active[51] && draining[51], $sformatf(
                       "flow 51 active %0d draining %0d after its teardown", active[51], draining[51]));
 
     // Same range refused while the flow drains, another range taken
     port.setup(52, replacement, code);
-    ina_report::check(code == STATUS_OVERLAP, $sformatf(
+    ina_report::check(code == SETUP_OVERLAP, $sformatf(
                       "setup on a draining range gave %s, expected overlap", status_name(code)));
     port.setup_ok(53, other);
     send(make_frame(53, 0, 0), 1);
@@ -666,7 +666,7 @@ class ina_ctrl_tests;
         bit taken;
         port.align_access(longint'(launch) + longint'(TEARDOWN_C4_TLAST) + longint'(offset));
         port.command_write(2, flow, error);
-        teardown_cycle = port.access_cycle;
+        teardown_cycle = port.apb.access_cycle;
         ina_report::check(!error, $sformatf("%s: teardown CMD write refused", when));
         for (int s = 0; s < 2; s++) states_before[s] = env.model.slots[TEARDOWN_C4_BASE+s].state;
         taken = env.model.teardown(flow, tb_cycle);
@@ -678,8 +678,8 @@ class ina_ctrl_tests;
           port.read(REG_CMD_STATUS, value);
           polls++;
         end while (value[0] && polls < port.poll_limit);
-        idle_cycle = port.access_cycle - 1;
-        ina_report::check(!value[0] && value[18:16] == STATUS_OK, $sformatf(
+        idle_cycle = port.apb.access_cycle - 1;
+        ina_report::check(!value[0] && value[18:16] == SETUP_OK, $sformatf(
                           "%s: CMD_STATUS %08h after the teardown", when, value));
       end
     join
@@ -796,17 +796,17 @@ class ina_ctrl_tests;
     env.result_ready.ready_percent = 0;
     clear_interrupts();
     port.teardown(12, code);
-    teardown_cycle = port.access_cycle;
+    teardown_cycle = port.apb.access_cycle;
     clear_interrupts();
 
-    setup_refused(12, settings, STATUS_BUSY, "same flow, same range");
-    setup_refused(12, elsewhere, STATUS_BUSY, "same flow, free range");
-    setup_refused(12, bad_window, STATUS_BUSY, "same flow, bad window and mask");
-    setup_refused(13, same_range, STATUS_OVERLAP, "other flow, same range");
-    setup_refused(13, overlapping, STATUS_OVERLAP, "other flow, overlapping range");
-    setup_refused(13, empty_mask, STATUS_MASK, "other flow, same range, empty mask");
+    setup_refused(12, settings, SETUP_BUSY, "same flow, same range");
+    setup_refused(12, elsewhere, SETUP_BUSY, "same flow, free range");
+    setup_refused(12, bad_window, SETUP_BUSY, "same flow, bad window and mask");
+    setup_refused(13, same_range, SETUP_OVERLAP, "other flow, same range");
+    setup_refused(13, overlapping, SETUP_OVERLAP, "other flow, overlapping range");
+    setup_refused(13, empty_mask, SETUP_MASK, "other flow, same range, empty mask");
     port.teardown(12, code);
-    ina_report::check(code == STATUS_STATE, $sformatf("teardown of a draining flow gave %s", status_name(code)));
+    ina_report::check(code == SETUP_STATE, $sformatf("teardown of a draining flow gave %s", status_name(code)));
     check_int_status(3'b010, "second teardown of a draining flow");
     clear_interrupts();
 
@@ -833,7 +833,7 @@ class ina_ctrl_tests;
     check_counters("after the draining setups");
   endtask
 
-  task setup_refused(int flow, ina_flow_config settings, command_status_e expected, string what);
+  task setup_refused(int flow, ina_flow_config settings, setup_status_e expected, string what);
     int unsigned code;
     port.setup(flow, settings, code);
     ina_report::check(code == int'(expected), $sformatf(
@@ -1037,20 +1037,20 @@ class ina_ctrl_tests;
     port.read_check(REG_CFG_BASE, 44, "CFG_BASE written during a setup");
     clear_interrupts();
     // Flow 8 holds slots 40 and 41, not 44 and 45
-    setup_expect(9, flow_settings(41, 1, 'b1, 0, 0), STATUS_OVERLAP, "range of a setup staged before its CMD");
-    setup_expect(9, flow_settings(44, 1, 'b1, 0, 0), STATUS_OK, "range staged after the CMD write");
+    setup_expect(9, flow_settings(41, 1, 'b1, 0, 0), SETUP_OVERLAP, "range of a setup staged before its CMD");
+    setup_expect(9, flow_settings(44, 1, 'b1, 0, 0), SETUP_OK, "range staged after the CMD write");
     port.teardown(9, code);
     port.wait_drained(9, wait_limit, error);
     clear_interrupts();
   endtask
 
   // One setup with its expected status from the specification and the model
-  task setup_expect(int flow, ina_flow_config settings, command_status_e expected, string what);
+  task setup_expect(int flow, ina_flow_config settings, setup_status_e expected, string what);
     int unsigned code;
     port.setup(flow, settings, code);
     ina_report::check(code == int'(expected), $sformatf(
                       "%s: setup of flow %0d gave %s, expected %s", what, flow, status_name(code), expected.name()));
-    check_int_status(expected == STATUS_OK ? 3'b001 : 3'b010, what);
+    check_int_status(expected == SETUP_OK ? 3'b001 : 3'b010, what);
     clear_interrupts();
   endtask
 
@@ -1061,20 +1061,20 @@ class ina_ctrl_tests;
     high_only[40] = 1'b1;
 
     // Flows 5 (slots 8 to 11), 6 (16, 17) and 8 (40, 41) are active
-    setup_expect(5, flow_settings(127, 0, '0, 0, 0), STATUS_BUSY, "busy before window, range and mask");
-    setup_expect(6, flow_settings(16, 1, 'b11, 0, 0), STATUS_BUSY, "busy with a valid configuration");
-    setup_expect(42, flow_settings(127, 0, '0, 0, 0), STATUS_WINDOW, "window 0 before range and mask");
-    setup_expect(42, flow_settings(8, 7, 'b1, 0, 0), STATUS_WINDOW, "window 7 before overlap");
-    setup_expect(42, flow_settings(0, 8, 'b1, 0, 0), STATUS_WINDOW, "window 8 keeps only its field");
-    setup_expect(42, flow_settings(125, 2, '0, 0, 0), STATUS_RANGE, "range before mask");
-    setup_expect(42, flow_settings(120, 4, 'b1, 0, 0), STATUS_RANGE, "range of 120 + 16");
-    setup_expect(42, flow_settings(10, 2, '0, 0, 0), STATUS_MASK, "mask before overlap");
-    setup_expect(42, flow_settings(10, 2, 'b1, 0, 0), STATUS_OVERLAP, "overlap with flow 5");
-    setup_expect(42, flow_settings(17, 1, 'b1, 0, 0), STATUS_OVERLAP, "overlap with one slot of flow 6");
-    setup_expect(42, flow_settings(124, 2, high_only, 0, 0), STATUS_OK, "range ending at 128, high ranks only");
-    setup_expect(63, flow_settings(64, 6, '1, 0, 0), STATUS_OVERLAP, "64 slots overlapping flow 42");
+    setup_expect(5, flow_settings(127, 0, '0, 0, 0), SETUP_BUSY, "busy before window, range and mask");
+    setup_expect(6, flow_settings(16, 1, 'b11, 0, 0), SETUP_BUSY, "busy with a valid configuration");
+    setup_expect(42, flow_settings(127, 0, '0, 0, 0), SETUP_WINDOW, "window 0 before range and mask");
+    setup_expect(42, flow_settings(8, 7, 'b1, 0, 0), SETUP_WINDOW, "window 7 before overlap");
+    setup_expect(42, flow_settings(0, 8, 'b1, 0, 0), SETUP_WINDOW, "window 8 keeps only its field");
+    setup_expect(42, flow_settings(125, 2, '0, 0, 0), SETUP_RANGE, "range before mask");
+    setup_expect(42, flow_settings(120, 4, 'b1, 0, 0), SETUP_RANGE, "range of 120 + 16");
+    setup_expect(42, flow_settings(10, 2, '0, 0, 0), SETUP_MASK, "mask before overlap");
+    setup_expect(42, flow_settings(10, 2, 'b1, 0, 0), SETUP_OVERLAP, "overlap with flow 5");
+    setup_expect(42, flow_settings(17, 1, 'b1, 0, 0), SETUP_OVERLAP, "overlap with one slot of flow 6");
+    setup_expect(42, flow_settings(124, 2, high_only, 0, 0), SETUP_OK, "range ending at 128, high ranks only");
+    setup_expect(63, flow_settings(64, 6, '1, 0, 0), SETUP_OVERLAP, "64 slots overlapping flow 42");
     port.teardown(12, code);
-    ina_report::check(code == STATUS_STATE, $sformatf("teardown of an idle flow gave %s", status_name(code)));
+    ina_report::check(code == SETUP_STATE, $sformatf("teardown of an idle flow gave %s", status_name(code)));
     check_int_status(3'b010, "teardown of an idle flow");
     clear_interrupts();
     port.teardown(42, code);
@@ -1082,7 +1082,7 @@ class ina_ctrl_tests;
     check_int_status(3'b101, "teardown of flow 42");
     port.read_check(REG_TEARDOWN_FLOW, 42, "TEARDOWN_FLOW after flow 42");
     clear_interrupts();
-    setup_expect(63, flow_settings(64, 6, '1, 0, 0), STATUS_OK, "64 slots from 64");
+    setup_expect(63, flow_settings(64, 6, '1, 0, 0), SETUP_OK, "64 slots from 64");
     port.check_flow_bits("after the setup checks");
     port.teardown(63, code);
     port.wait_drained(63, wait_limit, done);
@@ -1155,7 +1155,7 @@ class ina_ctrl_tests;
     bit error;
     port.stage(timed_settings(flow));
     port.command_write(1, flow, error);
-    accepted = port.access_cycle;
+    accepted = port.apb.access_cycle;
     if (error) ina_report::fail($sformatf("timed setup of flow %0d refused", flow));
     else void'(env.model.setup(flow, timed_settings(flow)));
   endtask
@@ -1574,7 +1574,7 @@ class ina_ctrl_tests;
 
     // Lanes hold their frames for a while, then give them up
     cycles(1);
-    port.drive_idle();
+    port.apb.drive_idle();
     cycles(3);
     env.generator.running = 0;
     env.generator.flows.delete();
@@ -1593,9 +1593,9 @@ class ina_ctrl_tests;
     if (round == 1) begin
       fork
         begin
-          port.expect_no_wait = 0;
+          port.apb.expect_no_wait = 0;
           port.access(1'b1, REG_INT_ENABLE, 32'h5, 4'hF, read_data, error);
-          port.expect_no_wait = 1;
+          port.apb.expect_no_wait = 1;
         end
       join_none
     end
@@ -1612,19 +1612,19 @@ class ina_ctrl_tests;
       port.read(REG_ID, value);
       ina_report::check(value == ID_VALUE, $sformatf("%s: ID read from the first cycle reads %08h", when, value));
     end else begin
-      while (port.access_cycle < release_edge) cycles(1);
+      while (port.apb.access_cycle < release_edge) cycles(1);
       cycles(2);
     end
-    ina_report::check(
-        port.access_cycle == release_edge + 2, $sformatf(
-        "%s: APB transfer completed at cycle %0d, the block left reset at %0d", when, port.access_cycle, release_edge));
-    while (ready_edge[round] == 0 && tb_cycle < release_edge + 12) cycles(1);
-    ina_report::check(first_cycle_ready[round], $sformatf(
-                      "%s: lane %0d tready first high on edge %0d after rst_n rose, not on edge 4",
+    ina_report::check(port.apb.access_cycle == release_edge + 2, $sformatf(
+                      "%s: APB transfer completed at cycle %0d, the block left reset at %0d",
                       when,
-                      round,
-                      ready_edge[round]
+                      port.apb.access_cycle,
+                      release_edge
                       ));
+    while (ready_edge[round] == 0 && tb_cycle < release_edge + 12) cycles(1);
+    ina_report::check(
+        first_cycle_ready[round], $sformatf(
+        "%s: lane %0d tready first high on edge %0d after rst_n rose, not on edge 4", when, round, ready_edge[round]));
     ina_report::check(reset_violations == 0, $sformatf("%s: %0d port rules broken in reset", when, reset_violations));
     ina_report::check(env.monitor.packet != null, $sformatf("%s: the receiver holds no open packet", when));
     wait_committed(62, when);
