@@ -4,7 +4,8 @@ Protocol models
 Two Murphi models check the retransmission protocol and the commit pipeline
 that runs it. They were written from the architecture before the slot table
 RTL, at the smallest sizes at which requests collide, and ``make model`` runs
-them with rumur. Neither runs in CI.
+them with rumur. Neither runs in CI. The times were taken by ``make model`` on
+a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -20,12 +21,12 @@ them with rumur. Neither runs in CI.
      - 10 s
    * - ``commit_pipeline.m``
      - one flow, two workers, window 2, slot reuse
-     - 1,272,873
-     - 66 s
+     - 1,272,877
+     - 76 s
    * - ``commit_pipeline.m``, three workers
      - three workers, two sequences, no slot reuse
      - 1,032,182
-     - 95 s
+     - 230 s
 
 What they check
 ---------------
@@ -96,7 +97,7 @@ What the models leave out
 
 Teardown and abort passes, bad frames, several flows, reset, counters and the
 element data are not modelled. A result is the set of its contributors. The
-pipeline model has two buffer entries a lane instead of four, queues of one
-entry, results of two beats and a three-cycle fold, which keeps it under five
+pipeline model has two buffer entries a lane instead of four, a re-send queue
+of one entry, results of two beats and a three-cycle fold, which keeps it under five
 minutes. The three-worker run drops slot reuse, duplicates and most of the
 fold to fit the same limit.

@@ -1,14 +1,15 @@
 -- Commit pipeline, slot table, pass scheduler and egress of one flow, cycle by cycle
 
--- Lane buffers hold two packets instead of four, the queues one descriptor
--- each, and a result is two beats instead of eight, to keep the state space
--- small. PASS_CYCLES and FOLD_GAP are the design's figures.
+-- Lane buffers hold two packets instead of four, the re-send queue one
+-- descriptor, and a result is two beats instead of eight, to keep the state
+-- space small. The result queue has one place per slot, as in the design, and
+-- no hold for room. PASS_CYCLES and FOLD_GAP are the design's figures.
 const
   NUM_WORKERS: 2;
   WINDOW: 2;
   NUM_SEQS: 3;
   BUFFER_DEPTH: 2;
-  RESULT_QUEUE_DEPTH: 1;
+  RESULT_QUEUE_DEPTH: 2;
   RESEND_QUEUE_DEPTH: 1;
   PASS_CYCLES: 4;
   FOLD_GAP: 6;
@@ -387,11 +388,12 @@ function previous_send_pending(k: slot_t; gen: seq_t): boolean;
 begin
   return
     (exists i: 0..RESULT_QUEUE_DEPTH-1 do
-       i < result_queue_used & result_queue[i].slot = k & result_queue[i].gen != gen
+       i < result_queue_used & result_queue[i].slot = k
      endexists) |
     (exists i: 0..RESEND_QUEUE_DEPTH-1 do
        i < resend_queue_used & resend_queue[i].slot = k & resend_queue[i].seq != gen
      endexists) |
+    (stream.kind = RESULT & stream.slot = k) |
     (stream.kind != IDLE & stream.slot = k & stream.seq != gen);
 end;
 
@@ -400,7 +402,6 @@ begin
   return
     !others_waiting(k, a, b) &
     passes[k].age = FOLD_GAP &
-    result_queue_used < RESULT_QUEUE_DEPTH &
     !previous_send_pending(k, gen);
 end;
 
