@@ -7,56 +7,59 @@
 // RAM sees at most one read and one write a cycle.
 module ina_acc_store
   import ina_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
+#(
+    parameter int unsigned ELEMENT_LANES = GROUP_ELEMS,
+    localparam int unsigned DATA_W = ELEMENT_LANES * FP_W
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Sum banks
-    input  logic [ NUM_PHASES-1:0]              dp_acc_sum_update_rd_en,
-    input  logic [     SLOT_W-1:0]              dp_acc_sum_update_rd_slot,
-    input  logic [GROUP_IDX_W-1:0]              dp_acc_sum_update_rd_group,
-    output logic [ NUM_PHASES-1:0][GROUP_W-1:0] acc_dp_sum_update_rd_data,
-    input  logic [ NUM_PHASES-1:0]              dp_acc_sum_fold_rd_en,
-    input  logic [     SLOT_W-1:0]              dp_acc_sum_fold_rd_slot,
-    input  logic [GROUP_IDX_W-1:0]              dp_acc_sum_fold_rd_group,
-    output logic [ NUM_PHASES-1:0][GROUP_W-1:0] acc_dp_sum_fold_rd_data,
-    input  logic [ NUM_PHASES-1:0]              dp_acc_sum_wr_en,
-    input  logic [     SLOT_W-1:0]              dp_acc_sum_wr_slot,
-    input  logic [GROUP_IDX_W-1:0]              dp_acc_sum_wr_group,
-    input  logic [ NUM_PHASES-1:0][GROUP_W-1:0] dp_acc_sum_wr_data,
+    input  logic [ NUM_PHASES-1:0]             dp_acc_sum_update_rd_en,
+    input  logic [     SLOT_W-1:0]             dp_acc_sum_update_rd_slot,
+    input  logic [GROUP_IDX_W-1:0]             dp_acc_sum_update_rd_group,
+    output logic [ NUM_PHASES-1:0][DATA_W-1:0] acc_dp_sum_update_rd_data,
+    input  logic [ NUM_PHASES-1:0]             dp_acc_sum_fold_rd_en,
+    input  logic [     SLOT_W-1:0]             dp_acc_sum_fold_rd_slot,
+    input  logic [GROUP_IDX_W-1:0]             dp_acc_sum_fold_rd_group,
+    output logic [ NUM_PHASES-1:0][DATA_W-1:0] acc_dp_sum_fold_rd_data,
+    input  logic [ NUM_PHASES-1:0]             dp_acc_sum_wr_en,
+    input  logic [     SLOT_W-1:0]             dp_acc_sum_wr_slot,
+    input  logic [GROUP_IDX_W-1:0]             dp_acc_sum_wr_group,
+    input  logic [ NUM_PHASES-1:0][DATA_W-1:0] dp_acc_sum_wr_data,
     // Compensation banks
-    input  logic [ NUM_PHASES-1:0]              dp_acc_comp_update_rd_en,
-    input  logic [     SLOT_W-1:0]              dp_acc_comp_update_rd_slot,
-    input  logic [GROUP_IDX_W-1:0]              dp_acc_comp_update_rd_group,
-    output logic [ NUM_PHASES-1:0][GROUP_W-1:0] acc_dp_comp_update_rd_data,
-    input  logic [ NUM_PHASES-1:0]              dp_acc_comp_fold_rd_en,
-    input  logic [     SLOT_W-1:0]              dp_acc_comp_fold_rd_slot,
-    input  logic [GROUP_IDX_W-1:0]              dp_acc_comp_fold_rd_group,
-    output logic [ NUM_PHASES-1:0][GROUP_W-1:0] acc_dp_comp_fold_rd_data,
-    input  logic [ NUM_PHASES-1:0]              dp_acc_comp_wr_en,
-    input  logic [     SLOT_W-1:0]              dp_acc_comp_wr_slot,
-    input  logic [GROUP_IDX_W-1:0]              dp_acc_comp_wr_group,
-    input  logic [ NUM_PHASES-1:0][GROUP_W-1:0] dp_acc_comp_wr_data
+    input  logic [ NUM_PHASES-1:0]             dp_acc_comp_update_rd_en,
+    input  logic [     SLOT_W-1:0]             dp_acc_comp_update_rd_slot,
+    input  logic [GROUP_IDX_W-1:0]             dp_acc_comp_update_rd_group,
+    output logic [ NUM_PHASES-1:0][DATA_W-1:0] acc_dp_comp_update_rd_data,
+    input  logic [ NUM_PHASES-1:0]             dp_acc_comp_fold_rd_en,
+    input  logic [     SLOT_W-1:0]             dp_acc_comp_fold_rd_slot,
+    input  logic [GROUP_IDX_W-1:0]             dp_acc_comp_fold_rd_group,
+    output logic [ NUM_PHASES-1:0][DATA_W-1:0] acc_dp_comp_fold_rd_data,
+    input  logic [ NUM_PHASES-1:0]             dp_acc_comp_wr_en,
+    input  logic [     SLOT_W-1:0]             dp_acc_comp_wr_slot,
+    input  logic [GROUP_IDX_W-1:0]             dp_acc_comp_wr_group,
+    input  logic [ NUM_PHASES-1:0][DATA_W-1:0] dp_acc_comp_wr_data
 );
 
   localparam int unsigned NUM_VALUES = 2;
   localparam int unsigned VALUE_SUM = 0;
   localparam int unsigned VALUE_COMP = 1;
 
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0]                              update_rd_en;
-  logic [NUM_VALUES-1:0][     SLOT_W-1:0]                              update_rd_slot;
-  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                              update_rd_group;
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0]                              fold_rd_en;
-  logic [NUM_VALUES-1:0][     SLOT_W-1:0]                              fold_rd_slot;
-  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                              fold_rd_group;
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0]                              wr_en;
-  logic [NUM_VALUES-1:0][     SLOT_W-1:0]                              wr_slot;
-  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                              wr_group;
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][   GROUP_W-1:0]              wr_data;
-  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                              update_group_q;
-  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                              fold_group_q;
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][NUM_GROUPS-1:0][GROUP_W-1:0] ram_rd_data;
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][   GROUP_W-1:0]              update_rd_data;
-  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][   GROUP_W-1:0]              fold_rd_data;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0]                             update_rd_en;
+  logic [NUM_VALUES-1:0][     SLOT_W-1:0]                             update_rd_slot;
+  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                             update_rd_group;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0]                             fold_rd_en;
+  logic [NUM_VALUES-1:0][     SLOT_W-1:0]                             fold_rd_slot;
+  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                             fold_rd_group;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0]                             wr_en;
+  logic [NUM_VALUES-1:0][     SLOT_W-1:0]                             wr_slot;
+  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                             wr_group;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][    DATA_W-1:0]             wr_data;
+  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                             update_group_q;
+  logic [NUM_VALUES-1:0][GROUP_IDX_W-1:0]                             fold_group_q;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][NUM_GROUPS-1:0][DATA_W-1:0] ram_rd_data;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][    DATA_W-1:0]             update_rd_data;
+  logic [NUM_VALUES-1:0][ NUM_PHASES-1:0][    DATA_W-1:0]             fold_rd_data;
 
   // Both values side by side
   assign update_rd_en[VALUE_SUM]     = dp_acc_sum_update_rd_en;
@@ -117,7 +120,7 @@ module ina_acc_store
         assign fold_hit = fold_rd_en[value][phase] && fold_rd_group[value] == GROUP_IDX_W'(group);
 
         ina_ram_1r1w #(
-            .WIDTH(GROUP_W),
+            .WIDTH(DATA_W),
             .DEPTH(NUM_SLOTS)
         ) u_ram (
             .clk    (clk),

@@ -7,21 +7,30 @@
 // offset from the group's issue, so nothing stalls.
 module ina_datapath
   import ina_pkg::*;
-(
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         sched_dp_pass_valid,
-    input  ina_pass_t                                    sched_dp_pass,
-    output logic            [NUM_LANES-1:0]              dp_ingress_rd_valid,
-    output ina_ingress_rd_t [NUM_LANES-1:0]              dp_ingress_rd,
-    input  logic            [NUM_LANES-1:0][GROUP_W-1:0] ingress_dp_rd_data,
-    output logic                                         dp_egress_result_valid,
-    output ina_result_wr_t                               dp_egress_result
+#(
+    // Fewer element lanes than a group holds build a narrower datapath for
+    // layout alone. Elements past ELEMENT_LANES then read as zero.
+    parameter int unsigned ELEMENT_LANES = GROUP_ELEMS,
+    localparam int unsigned DATA_W = ELEMENT_LANES * FP_W
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        sched_dp_pass_valid,
+    input  ina_pass_t                                   sched_dp_pass,
+    output logic            [NUM_LANES-1:0]             dp_ingress_rd_valid,
+    output ina_ingress_rd_t [NUM_LANES-1:0]             dp_ingress_rd,
+    input  logic            [NUM_LANES-1:0][DATA_W-1:0] ingress_dp_rd_data,
+    output logic                                        dp_egress_result_valid,
+    output ina_result_wr_t                              dp_egress_result
 );
 
   localparam int unsigned CTRL_STAGES = 9;
   localparam int unsigned RESULT_STAGE = 24;
   localparam int unsigned FRAC_W = 23;
+
+  if (ELEMENT_LANES == 0 || ELEMENT_LANES > GROUP_ELEMS) begin : g_size_check
+    $fatal(1, "ina_datapath: ELEMENT_LANES %0d is outside 1 to %0d", ELEMENT_LANES, GROUP_ELEMS);
+  end
 
   // Per-group control, from issue to the C write
   typedef struct packed {
@@ -45,70 +54,70 @@ module ina_datapath
   } result_tag_t;
 
   // Sequencing
-  logic                                         pass_active_q;
-  logic        [GROUP_IDX_W-1:0]                pass_group_q;
-  ina_pass_t                                    pass_q;
-  logic                                         issue_valid_s0;
-  ina_pass_t                                    issue_pass_s0;
-  logic        [GROUP_IDX_W-1:0]                issue_group_s0;
-  group_ctrl_t                                  issue_ctrl_s0;
-  result_tag_t                                  issue_tag_s0;
-  logic        [  CTRL_STAGES:1]                ctrl_valid_q;
-  group_ctrl_t [  CTRL_STAGES:1]                ctrl_q;
-  logic        [ RESULT_STAGE:1]                tag_valid_q;
-  result_tag_t [ RESULT_STAGE:1]                tag_q;
+  logic                                           pass_active_q;
+  logic        [  GROUP_IDX_W-1:0]                pass_group_q;
+  ina_pass_t                                      pass_q;
+  logic                                           issue_valid_s0;
+  ina_pass_t                                      issue_pass_s0;
+  logic        [  GROUP_IDX_W-1:0]                issue_group_s0;
+  group_ctrl_t                                    issue_ctrl_s0;
+  result_tag_t                                    issue_tag_s0;
+  logic        [    CTRL_STAGES:1]                ctrl_valid_q;
+  group_ctrl_t [    CTRL_STAGES:1]                ctrl_q;
+  logic        [   RESULT_STAGE:1]                tag_valid_q;
+  result_tag_t [   RESULT_STAGE:1]                tag_q;
 
   // Accumulator store ports
-  logic        [ NUM_PHASES-1:0]                dp_acc_sum_update_rd_en;
-  logic        [     SLOT_W-1:0]                dp_acc_sum_update_rd_slot;
-  logic        [GROUP_IDX_W-1:0]                dp_acc_sum_update_rd_group;
-  logic        [ NUM_PHASES-1:0][  GROUP_W-1:0] acc_dp_sum_update_rd_data;
-  logic        [ NUM_PHASES-1:0]                dp_acc_sum_fold_rd_en;
-  logic        [     SLOT_W-1:0]                dp_acc_sum_fold_rd_slot;
-  logic        [GROUP_IDX_W-1:0]                dp_acc_sum_fold_rd_group;
-  logic        [ NUM_PHASES-1:0][  GROUP_W-1:0] acc_dp_sum_fold_rd_data;
-  logic        [ NUM_PHASES-1:0]                dp_acc_sum_wr_en;
-  logic        [     SLOT_W-1:0]                dp_acc_sum_wr_slot;
-  logic        [GROUP_IDX_W-1:0]                dp_acc_sum_wr_group;
-  logic        [ NUM_PHASES-1:0][  GROUP_W-1:0] dp_acc_sum_wr_data;
-  logic        [ NUM_PHASES-1:0]                dp_acc_comp_update_rd_en;
-  logic        [     SLOT_W-1:0]                dp_acc_comp_update_rd_slot;
-  logic        [GROUP_IDX_W-1:0]                dp_acc_comp_update_rd_group;
-  logic        [ NUM_PHASES-1:0][  GROUP_W-1:0] acc_dp_comp_update_rd_data;
-  logic        [ NUM_PHASES-1:0]                dp_acc_comp_fold_rd_en;
-  logic        [     SLOT_W-1:0]                dp_acc_comp_fold_rd_slot;
-  logic        [GROUP_IDX_W-1:0]                dp_acc_comp_fold_rd_group;
-  logic        [ NUM_PHASES-1:0][  GROUP_W-1:0] acc_dp_comp_fold_rd_data;
-  logic        [ NUM_PHASES-1:0]                dp_acc_comp_wr_en;
-  logic        [     SLOT_W-1:0]                dp_acc_comp_wr_slot;
-  logic        [GROUP_IDX_W-1:0]                dp_acc_comp_wr_group;
-  logic        [ NUM_PHASES-1:0][  GROUP_W-1:0] dp_acc_comp_wr_data;
+  logic        [   NUM_PHASES-1:0]                dp_acc_sum_update_rd_en;
+  logic        [       SLOT_W-1:0]                dp_acc_sum_update_rd_slot;
+  logic        [  GROUP_IDX_W-1:0]                dp_acc_sum_update_rd_group;
+  logic        [   NUM_PHASES-1:0][   DATA_W-1:0] acc_dp_sum_update_rd_data;
+  logic        [   NUM_PHASES-1:0]                dp_acc_sum_fold_rd_en;
+  logic        [       SLOT_W-1:0]                dp_acc_sum_fold_rd_slot;
+  logic        [  GROUP_IDX_W-1:0]                dp_acc_sum_fold_rd_group;
+  logic        [   NUM_PHASES-1:0][   DATA_W-1:0] acc_dp_sum_fold_rd_data;
+  logic        [   NUM_PHASES-1:0]                dp_acc_sum_wr_en;
+  logic        [       SLOT_W-1:0]                dp_acc_sum_wr_slot;
+  logic        [  GROUP_IDX_W-1:0]                dp_acc_sum_wr_group;
+  logic        [   NUM_PHASES-1:0][   DATA_W-1:0] dp_acc_sum_wr_data;
+  logic        [   NUM_PHASES-1:0]                dp_acc_comp_update_rd_en;
+  logic        [       SLOT_W-1:0]                dp_acc_comp_update_rd_slot;
+  logic        [  GROUP_IDX_W-1:0]                dp_acc_comp_update_rd_group;
+  logic        [   NUM_PHASES-1:0][   DATA_W-1:0] acc_dp_comp_update_rd_data;
+  logic        [   NUM_PHASES-1:0]                dp_acc_comp_fold_rd_en;
+  logic        [       SLOT_W-1:0]                dp_acc_comp_fold_rd_slot;
+  logic        [  GROUP_IDX_W-1:0]                dp_acc_comp_fold_rd_group;
+  logic        [   NUM_PHASES-1:0][   DATA_W-1:0] acc_dp_comp_fold_rd_data;
+  logic        [   NUM_PHASES-1:0]                dp_acc_comp_wr_en;
+  logic        [       SLOT_W-1:0]                dp_acc_comp_wr_slot;
+  logic        [  GROUP_IDX_W-1:0]                dp_acc_comp_wr_group;
+  logic        [   NUM_PHASES-1:0][   DATA_W-1:0] dp_acc_comp_wr_data;
 
   // Element lanes
-  logic        [  NUM_LANES-1:0]                update_valid_s1;
-  logic        [  NUM_LANES-1:0][  GROUP_W-1:0] update_sum_s1;
-  logic        [  NUM_LANES-1:0]                update_comp_valid_s5;
-  logic        [  NUM_LANES-1:0][  GROUP_W-1:0] update_comp_s5;
-  logic        [  NUM_LANES-1:0][  GROUP_W-1:0] update_sum_s6;
-  logic        [  NUM_LANES-1:0][  GROUP_W-1:0] update_comp_s9;
-  logic        [ NUM_PHASES-1:0]                fold_take_ram_s4;
-  logic        [ NUM_PHASES-1:0]                fold_take_ram_s5;
-  logic        [ NUM_PHASES-1:0]                fold_take_ram_s6;
-  logic        [ NUM_PHASES-1:0]                fold_take_ram_s8;
-  logic        [ NUM_PHASES-1:0]                fold_take_ram_s9;
-  logic        [ NUM_PHASES-1:0][NUM_LANES-1:0] fold_take_update_s6;
-  logic        [ NUM_PHASES-1:0][NUM_LANES-1:0] fold_take_update_s9;
-  logic                                         fold_valid_s6;
-  logic                                         fold_valid_s9;
-  logic        [GROUP_ELEMS-1:0]                fold_result_valid_s24;
-  logic        [GROUP_ELEMS-1:0][     FP_W-1:0] fold_result_s24;
-  logic        [GROUP_ELEMS-1:0]                fold_nan_s24;
+  logic        [    NUM_LANES-1:0]                update_valid_s1;
+  logic        [    NUM_LANES-1:0][   DATA_W-1:0] update_sum_s1;
+  logic        [    NUM_LANES-1:0]                update_comp_valid_s5;
+  logic        [    NUM_LANES-1:0][   DATA_W-1:0] update_comp_s5;
+  logic        [    NUM_LANES-1:0][   DATA_W-1:0] update_sum_s6;
+  logic        [    NUM_LANES-1:0][   DATA_W-1:0] update_comp_s9;
+  logic        [   NUM_PHASES-1:0]                fold_take_ram_s4;
+  logic        [   NUM_PHASES-1:0]                fold_take_ram_s5;
+  logic        [   NUM_PHASES-1:0]                fold_take_ram_s6;
+  logic        [   NUM_PHASES-1:0]                fold_take_ram_s8;
+  logic        [   NUM_PHASES-1:0]                fold_take_ram_s9;
+  logic        [   NUM_PHASES-1:0][NUM_LANES-1:0] fold_take_update_s6;
+  logic        [   NUM_PHASES-1:0][NUM_LANES-1:0] fold_take_update_s9;
+  logic                                           fold_valid_s6;
+  logic                                           fold_valid_s9;
+  logic        [ELEMENT_LANES-1:0]                fold_result_valid_s24;
+  logic        [ELEMENT_LANES-1:0][     FP_W-1:0] fold_result_s24;
+  logic        [ELEMENT_LANES-1:0]                fold_nan_s24;
 
   // Result group
-  logic                                         result_valid_q;
-  result_tag_t                                  result_tag_q;
-  logic                                         result_invalid_q;
-  logic        [GROUP_ELEMS-1:0][     FP_W-1:0] result_data_q;
+  logic                                           result_valid_q;
+  result_tag_t                                    result_tag_q;
+  logic                                           result_invalid_q;
+  logic        [ELEMENT_LANES-1:0][     FP_W-1:0] result_data_q;
 
   // Pass sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,7 +250,9 @@ module ina_datapath
   assign dp_acc_comp_wr_slot         = ctrl_q[9].slot;
   assign dp_acc_comp_wr_group        = ctrl_q[9].group;
 
-  ina_acc_store u_acc_store (
+  ina_acc_store #(
+      .ELEMENT_LANES(ELEMENT_LANES)
+  ) u_acc_store (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .dp_acc_sum_update_rd_en    (dp_acc_sum_update_rd_en),
@@ -290,7 +301,7 @@ module ina_datapath
   assign fold_valid_s9       = ctrl_valid_q[9] && ctrl_q[9].fold;
 
   // Element lanes
-  for (genvar element = 0; element < GROUP_ELEMS; element++) begin : g_element
+  for (genvar element = 0; element < ELEMENT_LANES; element++) begin : g_element
     logic [NUM_PHASES-1:0][FP_W-1:0] ram_sum_s4;
     logic [NUM_PHASES-1:0][FP_W-1:0] ram_comp_s8;
     logic [ NUM_LANES-1:0][FP_W-1:0] lane_sum_s6;
@@ -358,7 +369,7 @@ module ina_datapath
       result_tag_q     <= tag_q[RESULT_STAGE];
       result_invalid_q <= |(fold_nan_s24 & fold_result_valid_s24);
     end
-    for (int element = 0; element < GROUP_ELEMS; element++) begin
+    for (int element = 0; element < ELEMENT_LANES; element++) begin
       if (fold_result_valid_s24[element]) begin
         result_data_q[element] <= fold_result_s24[element];
       end
@@ -370,6 +381,6 @@ module ina_datapath
   assign dp_egress_result.seq     = result_tag_q.seq;
   assign dp_egress_result.group   = result_tag_q.group;
   assign dp_egress_result.invalid = result_invalid_q;
-  assign dp_egress_result.data    = result_data_q;
+  assign dp_egress_result.data    = GROUP_W'(result_data_q);
 
 endmodule
