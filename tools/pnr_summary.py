@@ -4,14 +4,23 @@
 Usage: pnr_summary.py UNIT WORK_DIR SUMMARY_FILE
 Exits 1 unless every net of the unit is routed with no DRC violation, by the
 router and by the check of the finished layout, the unit meets setup and hold
-at every corner, and its routed netlist is proved equal to the RTL. A file that
-is missing or unreadable counts as a failure.
+at both corners, and its routed netlist is proved equal to the RTL. A report
+that is missing, empty or holds a line that is not understood is a failure,
+and so is a corner or a field that a report leaves out. Every reason is
+printed and kept under the unit's line in the summary.
 """
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CORNER_HEADER = ["corner", "setup_ws", "setup_tns", "hold_ws", "hold_tns"]
+
+# Slack that OpenROAD gives when no path is timed
+UNTIMED_SLACK = 1e29
 
 COLUMNS = [
     ("unit", 16),
@@ -31,96 +40,201 @@ COLUMNS = [
     ("verdict", 7),
 ]
 
+# Lines of a DRC report of OpenROAD and laypnr
+DRC_LINE = re.compile(
+    r"^(violation type:.*"
+    r"|\s+srcs:.*"
+    r"|\s+congestion information:.*"
+    r"|\s+comment:.*"
+    r"|\s+bbox = \(\s*-?[\d.]+,\s*-?[\d.]+\s*\) - \(\s*-?[\d.]+,\s*-?[\d.]+\s*\) on Layer \S+)$"
+)
 
-def read_text(path):
-    try:
-        return path.read_text()
-    except OSError:
+
+class Checks:
+    """Collects the reasons for which a unit fails."""
+
+    def __init__(self):
+        self.reasons = []
+
+    def fail(self, reason):
+        self.reasons.append(reason)
         return None
 
+    def read(self, path, what):
+        try:
+            text = path.read_text()
+        except OSError:
+            return self.fail(f"{what}: {path} is missing or unreadable")
+        if not text.strip():
+            return self.fail(f"{what}: {path} is empty")
+        return text
 
-def cell_counts(work, unit):
-    text = read_text(work / "synth" / "synth_stat.txt")
+
+def cell_counts(checks, work):
+    path = work / "synth" / "synth_stat.txt"
+    text = checks.read(path, "cell count")
     if text is None:
         return None, None
     match = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", text, re.M)
-    macros = sum(int(m.group(1)) for m in re.finditer(r"^\s*(\d+)\s+[\d.]+\s+fakeregfile\w*\s*$", text, re.M))
-    return (int(match.group(1)) if match else None), macros
+    if not match:
+        return checks.fail(f"cell count: no cell total in {path}"), None
+    macros = sum(int(m.group(1))
+                 for m in re.finditer(r"^\s*(\d+)\s+[\d.]+\s+fakeregfile\w*\s*$", text, re.M))
+    return int(match.group(1)), macros
 
 
-def die_size(logs):
-    text = read_text(logs / "2_1_floorplan.log")
+def die_size(checks, logs):
+    path = logs / "2_1_floorplan.log"
+    text = checks.read(path, "die size")
     if text is None:
         return None
     match = re.search(r"Die BBox:\s*\(\s*([\d.]+)\s+([\d.]+)\s*\)\s*\(\s*([\d.]+)\s+([\d.]+)\s*\)", text)
     if not match:
-        return None
+        return checks.fail(f"die size: no Die BBox line in {path}")
     x0, y0, x1, y1 = (float(v) for v in match.groups())
     return f"{x1 - x0:.0f}x{y1 - y0:.0f}"
 
 
-def corner_slacks(reports):
-    text = read_text(reports / "6_corners.rpt")
-    slacks = {}
+def corner_slacks(checks, reports):
+    """Setup and hold slack of each corner, with every corner required once."""
+    path = reports / "6_corners.rpt"
+    text = checks.read(path, "corner slack")
     if text is None:
-        return slacks
-    for line in text.splitlines()[1:]:
+        return {}
+    lines = [line for line in text.splitlines() if line.strip()]
+    if lines[0].split() != CORNER_HEADER:
+        checks.fail(f"corner slack: {path} does not start with its header")
+    slacks = {}
+    for line in lines[1:]:
         words = line.split()
-        if len(words) == 5:
-            try:
-                slacks[words[0]] = [float(v) for v in words[1:]]
-            except ValueError:
-                pass
+        try:
+            values = [float(v) for v in words[1:]]
+        except ValueError:
+            values = []
+        if len(words) != len(CORNER_HEADER) or len(values) != len(CORNER_HEADER) - 1:
+            checks.fail(f"corner slack: line not understood in {path}: {line.strip()}")
+            continue
+        if words[0] in slacks:
+            checks.fail(f"corner slack: corner {words[0]} twice in {path}")
+        if not all(math.isfinite(v) and abs(v) < UNTIMED_SLACK for v in values):
+            checks.fail(f"corner slack: corner {words[0]} has no timed path in {path}")
+            continue
+        slacks[words[0]] = values
+    for corner in CORNERS:
+        if corner not in slacks:
+            checks.fail(f"corner slack: no figures for corner {corner} in {path}")
+    for corner in slacks:
+        if corner not in CORNERS:
+            checks.fail(f"corner slack: unexpected corner {corner} in {path}")
     return slacks
 
 
-def violation_count(report):
-    text = read_text(report)
+def violation_count(checks, path, what):
+    """Violations in a DRC report. An empty report is a clean one, a missing one is not."""
+    try:
+        text = path.read_text()
+    except OSError:
+        return checks.fail(f"{what}: {path} is missing or unreadable")
+    count = 0
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        if not DRC_LINE.match(line):
+            return checks.fail(f"{what}: line not understood in {path}: {line.strip()}")
+        if line.startswith("violation type:"):
+            count += 1
+    return count
+
+
+def route_drc_count(checks, logs, reports):
+    """The router's own count from its metrics, and the length of its report where it wrote one.
+
+    Units with macros are routed in a step of our own, which writes the report
+    and no metrics. Where both exist they must agree.
+    """
+    counts = []
+    metrics_path = logs / "5_2_route.json"
+    report_path = reports / "5_route_drc.rpt"
+    if metrics_path.exists():
+        try:
+            value = json.loads(metrics_path.read_text())["detailedroute__route__drc_errors"]
+        except (OSError, ValueError, KeyError, TypeError):
+            return checks.fail(f"route DRC: no DRC count in {metrics_path}")
+        if not isinstance(value, int) or value < 0:
+            return checks.fail(f"route DRC: count {value!r} in {metrics_path} is not a number")
+        counts.append(value)
+    if report_path.exists() or not counts:
+        value = violation_count(checks, report_path, "route DRC")
+        if value is None:
+            return None
+        counts.append(value)
+    if len(set(counts)) > 1:
+        checks.fail(f"route DRC: {metrics_path.name} and {report_path.name} disagree ({counts})")
+    return max(counts)
+
+
+def unrouted_count(checks, reports):
+    path = reports / "6_unrouted.txt"
+    text = checks.read(path, "unrouted nets")
     if text is None:
         return None
-    return len(re.findall(r"^violation type:", text, re.M))
+    if not re.fullmatch(r"\s*\d+\s*", text):
+        return checks.fail(f"unrouted nets: {path} holds no count")
+    return int(text)
 
 
-def drc_count(logs, reports):
-    """The router's own count, or the length of its report where the router wrote no metrics."""
-    try:
-        metrics = json.loads((logs / "5_2_route.json").read_text())
-        return metrics.get("detailedroute__route__drc_errors")
-    except (OSError, ValueError):
-        return violation_count(reports / "5_route_drc.rpt")
+def equivalence(checks, work):
+    path = work / "eq" / "result.txt"
+    text = checks.read(path, "equivalence")
+    if text is None:
+        return None
+    return text.strip()
 
 
 def seconds(path):
-    text = read_text(path)
     try:
-        return int(text.strip()) if text else 0
-    except ValueError:
+        return int(path.read_text().strip())
+    except (OSError, ValueError):
         return 0
 
 
 def main():
+    if len(sys.argv) != 4:
+        print("usage: pnr_summary.py UNIT WORK_DIR SUMMARY_FILE", file=sys.stderr)
+        return 2
     unit, work, summary = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
     base = Path("asap7") / unit / "base"
     logs = work / "logs" / base
     reports = work / "reports" / base
+    checks = Checks()
 
-    cells, macros = cell_counts(work, unit)
-    die = die_size(logs)
-    slacks = corner_slacks(reports)
-    drc = drc_count(logs, reports)
-    check = violation_count(reports / "6_drc.rpt")
-    unrouted_text = read_text(reports / "6_unrouted.txt")
-    unrouted = int(unrouted_text) if unrouted_text and unrouted_text.strip().isdigit() else None
-    eq_text = read_text(work / "eq" / "result.txt")
-    eq = eq_text.split()[0] if eq_text else None
+    cells, macros = cell_counts(checks, work)
+    die = die_size(checks, logs)
+    slacks = corner_slacks(checks, reports)
+    drc = route_drc_count(checks, logs, reports)
+    check = violation_count(checks, reports / "6_drc.rpt", "final DRC")
+    unrouted = unrouted_count(checks, reports)
+    eq = equivalence(checks, work)
     minutes = sum(seconds(p) for p in (work / "synth" / "seconds.txt", work / "flow_seconds.txt",
                                        work / "eq" / "seconds.txt")) / 60
 
     wc = slacks.get("WC")
     bc = slacks.get("BC")
     hold = min(s[2] for s in slacks.values()) if slacks else None
-    closed = (wc is not None and bc is not None and wc[0] >= 0 and bc[0] >= 0
-              and hold >= 0 and unrouted == 0 and drc == 0 and check == 0 and eq == "pass")
+    for corner, values in slacks.items():
+        if values[0] < 0:
+            checks.fail(f"setup: {values[0]:.1f} ps at corner {corner}")
+        if values[2] < 0:
+            checks.fail(f"hold: {values[2]:.1f} ps at corner {corner}")
+    if unrouted:
+        checks.fail(f"unrouted nets: {unrouted} in the finished layout")
+    if drc:
+        checks.fail(f"route DRC: the router left {drc} violations")
+    if check:
+        checks.fail(f"final DRC: the check of the finished layout found {check} violations")
+    if eq is not None and eq != "pass":
+        checks.fail(f"equivalence: {eq}, not proved")
+    closed = not checks.reasons
 
     def show(value, digits=0):
         if value is None:
@@ -130,15 +244,17 @@ def main():
     values = [unit, show(cells), show(macros), show(die),
               show(wc[0] if wc else None), show(wc[1] if wc else None),
               show(bc[0] if bc else None), show(bc[1] if bc else None),
-              show(hold), show(unrouted), show(drc), show(check), show(eq), f"{minutes:.1f}",
+              show(hold), show(unrouted), show(drc), show(check),
+              show(eq.split()[0] if eq else None), f"{minutes:.1f}",
               "pass" if closed else "FAIL"]
     lines = []
     if not summary.exists():
         lines.append(" ".join(name.ljust(width) for name, width in COLUMNS).rstrip())
     lines.append(" ".join(v.ljust(width) for v, (_, width) in zip(values, COLUMNS)).rstrip())
+    lines.extend(f"  {unit}: {reason}" for reason in checks.reasons)
     with summary.open("a") as out:
         out.write("\n".join(lines) + "\n")
-    print(lines[-1])
+    print("\n".join(lines[-1 - len(checks.reasons):]))
     return 0 if closed else 1
 
 
