@@ -173,6 +173,26 @@ def route_drc_count(checks, logs, reports):
     return max(counts)
 
 
+def final_check_log(checks, logs, count):
+    """The log of the final check must give the report's count and no wiring fault.
+
+    laypnr's check_drc notes opens, dead ends and empty sites in its log
+    (DRT-9953) without putting them in the report, so the log is read too.
+    """
+    path = logs / "6_report.log"
+    text = checks.read(path, "final DRC log")
+    if text is None:
+        return
+    found = re.findall(r"check_drc: (\d+) violations", text)
+    if not found:
+        checks.fail(f"final DRC log: no violation count in {path}")
+    elif count is not None and int(found[-1]) != count:
+        checks.fail(f"final DRC log: {path} counts {found[-1]} violations, the report {count}")
+    for line in text.splitlines():
+        if "DRT-9953" in line:
+            checks.fail(f"final DRC log: {line.strip()}")
+
+
 def unrouted_count(checks, reports):
     path = reports / "6_unrouted.txt"
     text = checks.read(path, "unrouted nets")
@@ -213,6 +233,7 @@ def main():
     slacks = corner_slacks(checks, reports)
     drc = route_drc_count(checks, logs, reports)
     check = violation_count(checks, reports / "6_drc.rpt", "final DRC")
+    final_check_log(checks, logs, check)
     unrouted = unrouted_count(checks, reports)
     eq = equivalence(checks, work)
     minutes = sum(seconds(p) for p in (work / "synth" / "seconds.txt", work / "flow_seconds.txt",
