@@ -51,7 +51,7 @@ synth:
 
 # Layout unit by unit, outside CI. Sizes and floorplans are in syn/config.mk.
 PNR_UNITS ?= ina_fp32_add ina_fp32_twosum ina_ctrl ina_sched ina_ingress ina_commit \
-  ina_phase_update ina_fold ina_egress
+  ina_datapath ina_egress
 
 pnr:
 	$(PNR_CMD) $(BUILD)/pnr $(PNR_UNITS)

@@ -45,7 +45,7 @@ export NUM_CORES := $(NUM_CORES)
 # top on a square die. The edge, in micrometres, gives the cells 30 to 40%
 # of the core, or less where the ports need a longer edge (the scheduler has
 # 904 pins for 1,300 cells). The commit unit is built with 16 flows and 32
-# slots, the datapath as its phase update and fold units.
+# slots, and the datapath with two of its 16 element lanes.
 ifeq ($(DESIGN_NAME),ina_fp32_add)
   DIE_EDGE = 24
 else ifeq ($(DESIGN_NAME),ina_fp32_twosum)
@@ -58,10 +58,9 @@ else ifeq ($(DESIGN_NAME),ina_ingress)
   DIE_EDGE = 120
 else ifeq ($(DESIGN_NAME),ina_egress)
   DIE_EDGE = 200
-else ifeq ($(DESIGN_NAME),ina_phase_update)
-  DIE_EDGE = 40
-else ifeq ($(DESIGN_NAME),ina_fold)
-  DIE_EDGE = 80
+else ifeq ($(DESIGN_NAME),ina_datapath)
+  export VERILOG_TOP_PARAMS = ELEMENT_LANES 2
+  DIE_EDGE = 200
 else ifeq ($(DESIGN_NAME),ina_commit)
   export VERILOG_TOP_PARAMS = NUM_FLOWS 16 NUM_SLOTS 32
   DIE_EDGE = 100
