@@ -95,7 +95,9 @@ was, what changed in the design, and the test that covers it. A test named here 
      - Teardown frees the range only when no contribution of the flow waits in
        either lane or for its verdict, every abort pass has issued, and no send
        of the flow is queued or streaming.
-     - ``teardown_stalled``
+     - ``teardown_stalled``, where the contribution now waits in lane 0
+       behind another flow's held head, because with one result place per
+       slot a completing head of a flow with no send queued is no longer held
    * - A late packet of a torn-down job arrives after the flow is set up again
        with the same start sequence. It is taken as new, and the worker's real
        packet is dropped as a duplicate.

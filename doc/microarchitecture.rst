@@ -927,10 +927,13 @@ Budgets
        stages listed in `The lane head and the pass`_ (requirement 80). An
        estimate made before the RTL gave 31 to 35 cycles.
    * - Latency, both lanes saturated
-     - 45 to 76 cycles with use case 1 traffic (requirement 128), including
-       the wait in the result queue. This is an estimate from a cycle model
-       of the scheduling rules, made before the RTL, and it assumed the
-       shorter unloaded latency of that estimate.
+     - At most 54 cycles in the ``latency`` test and at most 66 in the mixed
+       ``lockstep`` rows (requirement 128), measured by ``make test``. With
+       every flow at two workers the port is loaded to 8/9 and results wait
+       in the result queue: at most 117 cycles while the workers run in
+       lockstep, and up to 193 cycles for the last results of a run, when the
+       lagging workers complete their slots back to back. An estimate made
+       before the RTL gave 45 to 76 cycles for use case 1 traffic.
    * - fp32 add, TwoSum
      - Three and four pipeline stages.
 

@@ -90,83 +90,72 @@ combinational loops, undriven and multiply driven nets. `make test` runs the
 unit testbench of the fp32 cores and every top-level test of
 `dv/tests/top.list` in the simulator, then checks the ill-conditioned test's
 results against exact rational sums. `make test SIM_MODE=verilator` runs the
-same tests in Verilator. `make formal` runs the SymbiYosys proofs,
-`make mutants` the mutant table and `make coverage` measures line, branch and
-cover-point coverage in Verilator. Outside CI, `make model` runs the Murphi
-protocol models, `make synth` synthesizes the full design for ASAP7 at
-400 MHz, and `make pnr` takes the units through layout.
+same tests in Verilator, whose build of the testbench takes 7 to 12 minutes.
+`make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
+`make coverage` runs the whole list in Verilator and measures line, branch and
+cover-point coverage. Outside CI, `make model` runs the Murphi protocol
+models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
+`make pnr` takes the units through layout, and `make gate` runs the netlist of
+`make synth` from X through the reset check and two top-level tests.
 
 ## Measured results
 
 Simulation figures come from `make test` in the simulator at 400 MHz (2.5 ns
-cycles), each from the named test of `dv/tests/top.list`. Limits in
-parentheses are the requirements' figures.
+cycles), each from the named rows of `dv/tests/top.list`. The same rows run in
+Verilator in `make coverage`. Limits in parentheses are the requirements'
+figures. Latency counts from the `tlast` handshake of the completing
+contribution to the first result beat, with the result port always ready.
 
-| Use case | Measured | Test |
+| Use case | Measured | Rows |
 |---|---|---|
-| Lockstep allreduce, eight flows with groups of 2 to 64, both lanes at 100%, 20,000 contributions | `tready` never low in 89,993 cycles, every result bit-exact | `lockstep` |
-| The same with every flow at two workers (egress loaded to 8/9) | `tready` never low in the simulator (see the known issues for Verilator), latency at most 117 cycles | `lockstep_pairs` |
-| Latency, unloaded, `tlast` to the first result beat | 37 cycles for every result (80) | `latency` |
-| Latency, both lanes saturated | at most 54 cycles over 528 results (128) | `latency` |
-| Latency, both lanes completing two-worker slots back to back | at most 125 cycles, with lane backpressure (reported only) | `burst` |
+| Lockstep allreduce, eight flows with groups of 2 to 64, both lanes at 100%, 20,000 contributions | `tready` never low, every result bit-exact, latency at most 66 cycles | `lockstep` |
+| The same with group sizes 2, 3, 4, 8, 16, 32, 48 and 64, three seeds | `tready` never low, every result bit-exact, latency at most 62 cycles | `lockstep_ladder*` |
+| The same with every flow at 64 workers, three seeds | `tready` never low, every result bit-exact, latency at most 51 cycles | `lockstep_wide*` |
+| The same with every flow at two workers (result port loaded to 8/9), three seeds | `tready` never low, every result bit-exact. Latency at most 117 cycles until the run winds down, then up to 148 cycles in the simulator and 193 in Verilator (128), see the known issues | `lockstep_pairs*` |
+| Latency, unloaded | 37 cycles for every result (80) | `latency` |
+| Latency, both lanes saturated with use case 1 traffic | at most 54 cycles over 528 results (128) | `latency` |
+| Latency, both lanes completing two-worker slots back to back | at most 486 cycles, `tready` never low (128, see the known issues) | `burst` |
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99.98% of 33,280 elements correctly rounded, the rest 1 ulp off (99%, 2 ulp) | `illcond` and `dv/scripts/exact_check.py` |
 | Loss and duplicates on both lanes, lost multicasts | every contribution applied once, every worker served, no early slot reuse | `loss_random`, `loss_random_two` |
 
 `make synth` synthesizes the full design for ASAP7 at the slow corner and
-400 MHz: 644,749 cells, 119,386 registers and 288 `fakeregfile_128x64`
-macros, 169,385 um2, with 180 ps of worst setup slack in the netlist timing
-(ideal clocks, before placement). The worst path runs from `paddr` to the APB
-read data register, and the worst register-to-register path (258 ps) is the
-exact add of a TwoSum node.
+400 MHz: 645,203 cells, 119,274 registers and 290 `fakeregfile_128x64`
+macros, 170,040 um2, with 189 ps of worst setup slack in the netlist timing
+(ideal clocks, before placement). The worst path runs between the head fields
+of the two ingress lanes.
 
-`make coverage` measures 99.8% of the RTL's lines and 100% of its branches
-over the whole test list in Verilator, with six exclusions of unreachable
-defensive defaults, each with its reason in `dv/coverage/exclusions.txt`, and
-hits all 215 bins of the test plan's cover points (see the verification
+`make pnr` lays the units out one at a time (see `syn/README.rst`). Every unit
+that has finished meets setup and hold at the slow and fast corners at
+400 MHz, with every net routed, no DRC violation and its routed netlist proved
+equal to its RTL. `make gate` runs the synthesized netlist from X: every
+control output is known in each of the 200 cycles after reset, and `smoke` and
+`lockstep_two` pass against the reference model (see the verification
 document).
 
-`make formal` proves the slot and window logic at two flows and four slots
-(seven jobs, unbounded). `make mutants` kills 29 of the 30 deliberate test
-bugs of `dv/mutants/mutants.tsv` and waives one, with its reason in
-`dv/mutants/followup.tsv`. `make model` checks the two protocol models
-(see the protocol models document).
+COVERAGE_PARAGRAPH
+
+`make formal` proves the slot and window logic at two flows and four slots and
+the counters' clear and saturation rule (eight proofs, unbounded), and covers
+the reachability of the proofs' states in one more job. `make mutants` runs
+the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: MUTANT_FIGURES.
+`make model` checks the two protocol models (see the protocol models
+document).
 
 ## Known issues
 
-- `lockstep_pairs` (every flow with two workers, which loads the egress to 8/9)
-  fails in Verilator: with that simulator's random stream, lane `tready` falls
-  in 5 and 10 of 18,003 cycles. It passes in the simulator that `make test`
-  uses. The requirement's zero-deassertion figure is for the mixed groups of
-  `lockstep`, which passes in both, but the design review expected none here
-  either. It is listed in `dv/tests/known_failing.list`.
-- Layout: `make pnr` lays the units out one at a time from one config and
-  one SDC (see `syn/README.rst`). The commit unit is built with 16 flows and
-  32 slots, and the datapath only as its `ina_phase_update` and `ina_fold`
-  sub-units, because it has no size parameter. Eight of the nine units pass
-  every check (every net routed, no DRC violation, setup and hold met at both
-  corners, routed netlist proved equal to the RTL). The scheduler misses setup
-  at the slow corner by 31 ps on a path from its head inputs to its result
-  descriptor output, which its unit-level port budgets leave 500 ps for. The
-  accumulator store is not laid out, the gate-level test and the start-from-X
-  reset check of the netlist were not run, and the whole target takes about
-  90 minutes.
-- Timing has been measured after synthesis only, with ideal clocks and before
-  placement, so the 180 ps of slack is not yet a sign-off figure.
-- Lane `tready` is a flop gated by the synchronized reset, so that the lane is
-  ready in the first cycle out of reset. After clock-tree synthesis the reset
-  tree's delay lands on the `tready` output path.
-- The counters' saturation at 2^32 - 1 is not reached in simulation, because
-  there is no way to preset a counter.
-- Mutant m13 is waived: it changes the reset value of a register that is read
-  only under a valid bit that resets low. No proof from reset was written.
-- The teardown walker's one-cycle wait for a verdict in C4 is reached by no
-  test in the repository. A scratch test of the commit unit alone showed that
-  it is needed.
-- The fp32 adder and TwoSum repeat their helper functions, and the
-  shift-then-fill queue is written three times (egress send queue, egress
-  output queue, ingress head queue).
-- Verilator takes 7 to 12 minutes to build the testbench, so `make test` runs
-  in the simulator and Verilator runs the list in `make coverage`.
+- Two-worker lockstep latency: with every flow at two workers, the results of
+  the last slots queue behind each other at the single result port while the
+  run winds down, and `lockstep_pairs_2` and `lockstep_pairs_3` (simulator)
+  and `lockstep_pairs` and `lockstep_pairs_3` (Verilator) measure 130 to
+  193 cycles for a few results, against the requirements' 128. Lane `tready`
+  stays high in every row. The rows are listed in
+  `dv/tests/known_failing.list`.
+- Burst latency: when both lanes complete two-worker slots back to back,
+  results are made at twice the rate of the one 256-bit result port. The
+  result queue takes the whole burst, so the lanes never stall, and the last
+  results of the `burst` test wait up to 486 cycles (128). No single egress of
+  this width can send them faster.
+- Layout: LAYOUT_STATUS
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
