@@ -22,6 +22,8 @@ class ina_port_monitor;
   longint unsigned ready_low[2];
   longint unsigned ready_low_with_valid[2];
   longint unsigned counted_cycles;
+  longint unsigned first_ready_low[2][$];
+  int unsigned first_ready_limit = 8;
 
   // Result state
   ina_packet packet;
@@ -68,6 +70,7 @@ class ina_port_monitor;
     foreach (ready_low[l]) begin
       ready_low[l] = 0;
       ready_low_with_valid[l] = 0;
+      first_ready_low[l].delete();
     end
   endfunction
 
@@ -78,6 +81,18 @@ class ina_port_monitor;
       if (port.tready !== 1'b1) begin
         ready_low[lane]++;
         if (port.tvalid === 1'b1) ready_low_with_valid[lane]++;
+        if (first_ready_low[lane].size() < first_ready_limit) begin
+          first_ready_low[lane].push_back(tb_cycle);
+          ina_report::note($sformatf(
+                           "lane %0d tready low, tvalid %b, %0d results awaited, result port %s",
+                           lane,
+                           port.tvalid,
+                           scoreboard.outstanding,
+                           packet == null ? "between packets" : $sformatf(
+                               "on beat %0d of %s", result_beat, packet.describe()
+                           )
+                           ));
+        end
       end
     end
     if (port.tvalid !== 1'b1 || port.tready !== 1'b1) return;

@@ -76,6 +76,9 @@ class ina_tests;
   ina_flow_config configs[int];
   bit reserved_flows[int];
   int unsigned counter_checks;
+  // Lane deassertions and cycles counted when the budget was reached
+  longint unsigned budget_ready_low[2];
+  longint unsigned budget_cycles;
 
   function new(ina_env env);
     this.env = env;
@@ -230,7 +233,8 @@ class ina_tests;
     env.generator.running = 1;
     while (env.generator.contributions < budget) cycles(1);
     traffic_cycles = tb_cycle - start_cycle;
-    env.monitor.count_ready = 0;
+    budget_ready_low = env.monitor.ready_low_with_valid;
+    budget_cycles = env.monitor.counted_cycles;
     ina_report::note($sformatf(
                      "%0d contributions in %0d cycles, lane load %0.3f and %0.3f beats a cycle",
                      env.generator.contributions,
@@ -238,8 +242,10 @@ class ina_tests;
                      real'(env.monitor.beats_seen[0] - beats_before[0]) / traffic_cycles,
                      real'(env.monitor.beats_seen[1] - beats_before[1]) / traffic_cycles
                      ));
+    // Ready is counted until every frame has gone and every result has left
     env.drain();
-    env.generator.running = 0;
+    env.monitor.count_ready = 0;
+    env.generator.running   = 0;
     ina_report::note($sformatf(
                      "%0d contributions sent in all, %0d results",
                      env.generator.contributions,
@@ -257,6 +263,11 @@ class ina_tests;
           env.monitor.counted_cycles,
           env.monitor.ready_low_with_valid[lane]
       );
+      if (env.monitor.first_ready_low[lane].size() != 0) begin
+        line = {line, ", first at cycle"};
+        for (int i = 0; i < env.monitor.first_ready_low[lane].size(); i++)
+        line = {line, $sformatf(" %0d", env.monitor.first_ready_low[lane][i])};
+      end
       if (enforce) ina_report::check(env.monitor.ready_low[lane] == 0, line);
       ina_report::note(line);
     end
@@ -275,12 +286,25 @@ class ina_tests;
 
   // Eight flows from 2 to 64 workers, both lanes busy all the time
   task lockstep();
-    int unsigned groups [8] = '{2, 64, 0, 0, 0, 0, 0, 0};
+    int unsigned groups[8];
     int unsigned budget;
+    string shape;
     if (!$value$plusargs("contributions=%d", budget)) budget = 4000;
-    for (int i = 2; i < 8; i++) groups[i] = 3 + $urandom % 46;
-    // Two-worker groups load the egress to 8/9 at line rate
-    if ($test$plusargs("two_workers")) foreach (groups[i]) groups[i] = 2;
+    if (!$value$plusargs("groups=%s", shape)) shape = "mixed";
+    case (shape)
+      "mixed": begin
+        groups = '{2, 64, 0, 0, 0, 0, 0, 0};
+        for (int i = 2; i < 8; i++) groups[i] = 3 + $urandom % 46;
+      end
+      // Two-worker groups load the egress to 8/9 at line rate
+      "pairs":  groups = '{default: 2};
+      "wide":   groups = '{default: 64};
+      "ladder": groups = '{2, 3, 4, 8, 16, 32, 48, 64};
+      default: begin
+        ina_report::fail($sformatf("unknown lockstep group shape %s", shape));
+        return;
+      end
+    endcase
     groups.shuffle();
     foreach (groups[i]) begin
       ina_flow_config settings = make_config(1 + $urandom % 4, groups[i], $urandom % 4 != 0);
@@ -288,10 +312,76 @@ class ina_tests;
       if (i == 0) settings.start = seq_t'(-(3 * settings.window()));
       add_flow(new_flow_number(), settings);
     end
-    run_generator(budget, "lockstep", 128, 0, 1);
+    run_generator(budget, "lockstep", 128, 1, 1);
     check_ready(1);
+    check_lockstep(budget);
     env.registers.check_counters();
   endtask
+
+  // Counts and figures of a lockstep run
+  function void check_lockstep(int unsigned budget);
+    longint unsigned expected_results = 0;
+    longint unsigned results_matched;
+    longint unsigned commits = 0;
+    ina_latency_stats latency = env.scoreboard.latency;
+    longint unsigned latency_total = 0;
+    int unsigned latency_min = 0;
+
+    foreach (env.generator.flows[f]) begin
+      ina_flow_workers workers = env.generator.flows[f];
+      int unsigned group = workers.ranks.size();
+      ina_report::check(workers.contributions % group == 0, $sformatf(
+                        "flow %0d sent %0d contributions, not whole sequences of %0d",
+                        f,
+                        workers.contributions,
+                        group
+                        ));
+      expected_results += workers.contributions / group;
+    end
+    foreach (env.monitor.outcomes[outcome]) begin
+      commits += env.monitor.outcomes[outcome];
+      if (outcome != OUTCOME_NEW && outcome != OUTCOME_COMPLETE)
+        ina_report::fail($sformatf(
+                         "lockstep traffic had %0d commits classified %s",
+                         env.monitor.outcomes[outcome],
+                         outcome.name()
+                         ));
+    end
+    ina_report::check(env.generator.contributions >= budget, $sformatf(
+                      "%0d contributions sent, %0d asked for", env.generator.contributions, budget
+                      ));
+    ina_report::check(commits == env.generator.contributions, $sformatf(
+                      "%0d contributions sent, %0d committed", env.generator.contributions, commits
+                      ));
+    results_matched = env.scoreboard.matched[KIND_RESULT];
+    ina_report::check(
+        results_matched == expected_results && env.model.completed == expected_results, $sformatf(
+        "%0d results expected from the workers, model made %0d, %0d matched",
+        expected_results,
+        env.model.completed,
+        results_matched
+        ));
+    ina_report::check(
+        env.scoreboard.matched[KIND_RESEND] == 0 && env.scoreboard.matched[KIND_ABORTED] == 0,
+        "lockstep traffic made re-sends or aborted results");
+
+    if (latency.samples.size() != 0) latency_min = latency.samples[0];
+    foreach (latency.samples[i]) begin
+      latency_total += latency.samples[i];
+      if (latency.samples[i] < latency_min) latency_min = latency.samples[i];
+    end
+    $display("line rate: %0d contributions, %0d results, lane deassertions %0d and %0d",
+             env.generator.contributions, latency.samples.size(),
+             env.monitor.ready_low_with_valid[0], env.monitor.ready_low_with_valid[1]);
+    $display(
+        "line rate: %0d and %0d of them in the first %0d cycles, before the budget was reached",
+        budget_ready_low[0], budget_ready_low[1], budget_cycles);
+    $display("line rate: tready low %0d and %0d of %0d cycles", env.monitor.ready_low[0],
+             env.monitor.ready_low[1], env.monitor.counted_cycles);
+    $display("line rate: latency min %0d mean %0.1f max %0d cycles, %0d over %0d", latency_min,
+             latency.samples.size() == 0 ? 0.0 : real'(latency_total) / latency.samples.size(),
+             latency.maximum(), latency.misses, latency.limit);
+  endfunction
 
   task latency();
     int flows[4];
