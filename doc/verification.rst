@@ -34,12 +34,13 @@ listed in the next section.
      - Cover point
    * - Lockstep allreduce at line rate on eight flows of 2 to 64 workers,
        no lane ``tready`` deassertion over 20,000 contributions
-     - ``lockstep``, ``lockstep_two``, ``lockstep_pairs`` (every flow of two
-       workers)
+     - ``lockstep``, ``lockstep_two``, ``lockstep_pairs``,
+       ``lockstep_wide``, ``lockstep_ladder`` and their seeds (see Line rate
+       and latency)
      - ``flow_shape_cg.window_cp``, ``flow_shape_cg.group_cp``
    * - Latency from the completing ``tlast`` to the first result beat,
        unloaded and with both lanes saturated, and the two-worker burst
-     - ``latency``, ``burst``
+     - ``latency``, ``burst``, every ``lockstep`` row
      - ``packet_cg.back_to_back_cp``
    * - Ill-conditioned sums over 60 binades, checked against exact rational
        sums
@@ -137,6 +138,310 @@ listed in the next section.
        once, every worker gets every result, no slot reused early
      - ``loss``, ``loss_random``, ``loss_random_two``, ``loss_directed``
      - ``classification_cg.row_cp``
+
+Line rate and latency
+---------------------
+
+The ``lockstep`` test measures use cases 1 and 2 of the requirements in one
+run. It sets up eight flows, each with a window drawn from 2 to 16, so that
+the eight ranges always fit in the 128 slots. Three flows in four get a group
+mask of ranks 0 to *G* - 1, and the others *G* ranks drawn from all 64. One
+flow starts three windows before the sequence wrap at 2^24.
+
+The workers are self-clocked. A worker sends seq + *W* only after it holds
+the result of seq. Whenever a lane driver
+has finished a frame, it takes the next contribution from a random flow that
+has a worker ready, and from a random ready worker of that flow, so the
+workers of every flow are spread at random over both lanes. Frames follow
+each other on a lane without idle cycles, and the result port's ``tready`` is
+held high for the whole run. The budget is the number of contributions handed
+to the lanes before the workers begin to stop. After that, the workers finish
+every sequence that one of them has started, so a run sends somewhat more
+than its budget.
+
+The ``+groups`` argument chooses the group sizes of the eight flows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``+groups``
+     - Group sizes
+   * - ``mixed`` (default)
+     - 2, 64 and six sizes drawn from 3 to 48
+   * - ``pairs``
+     - 2 in every flow, which loads the result port to 8/9 at line rate
+   * - ``wide``
+     - 64 in every flow
+   * - ``ladder``
+     - 2, 3, 4, 8, 16, 32, 48 and 64
+
+The rows of ``dv/tests/top.list`` that run it are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Row
+     - ``+groups``
+     - Seed
+     - Budget
+   * - ``lockstep``
+     - ``mixed``
+     - 7
+     - 20,000
+   * - ``lockstep_two``
+     - ``mixed``
+     - 2
+     - 4,000
+   * - ``lockstep_pairs``, ``lockstep_pairs_2``, ``lockstep_pairs_3``
+     - ``pairs``
+     - 3, 62, 63
+     - 20,000
+   * - ``lockstep_wide``, ``lockstep_wide_2``, ``lockstep_wide_3``
+     - ``wide``
+     - 64, 65, 66
+     - 20,000
+   * - ``lockstep_ladder``, ``lockstep_ladder_2``, ``lockstep_ladder_3``
+     - ``ladder``
+     - 67, 68, 69
+     - 20,000
+
+A run fails on any of the following.
+
+* A lane deassertion. A deassertion cycle of a lane is a rising clock edge at
+  which the lane's ``tvalid`` is high and its ``tready`` is low. Cycles are
+  counted from the cycle in which the workers start until every result has
+  left and 200 more cycles have passed. A driver raises ``tvalid`` in the
+  first cycle in which a worker has a contribution for it and holds it
+  through the nine beats, so ``tvalid`` high means that the testbench has a
+  beat to offer. Cycles with ``tready`` low and ``tvalid`` low are counted as
+  well and must also be zero, because the interface specification (section
+  Contribution frames) lets ``tready`` fall only when all four buffer entries
+  are full.
+* A result whose data, bitmap or invalid flag differs in any bit from the
+  model's, a result that the model does not expect, or one that it expects
+  and never sees.
+* Counts that disagree. The results must number exactly the sum, over the
+  flows, of the contributions sent divided by the group size, both in the
+  model and on the result port. Every contribution must be committed as new
+  or completing, and no re-send or aborted result may appear. The drop
+  counters are read and compared with the model.
+* A result latency above 128 cycles. Latency is counted in clock cycles from
+  the ``tlast`` handshake of the completing contribution to the first beat of
+  its result, as the interface specification defines it (section Latency),
+  and every result is measured.
+* The testbench watchdog, which ends a run after 20,000 cycles without a
+  handshake, for example when a worker never gets its result.
+
+Each run prints its figures on lines that begin with ``line rate:``. They give
+the contributions sent and the results seen, the deassertion cycles of each
+lane and how many of them came before the budget was reached, the cycles with
+``tready`` low of each lane out of the cycles counted, and the minimum, mean
+and maximum latency with the count of results above 128 cycles. A deassertion
+prints its cycle, the lane, the number of results awaited and the result
+packet on the port at that moment.
+
+Results
+~~~~~~~
+
+The figures below were measured with ``dv/run_tests.sh``, the script behind
+``make test``, on the eleven rows above alone, in the simulator and with
+``SIM_MODE=verilator``. The machine was shared and heavily loaded during the
+Verilator runs, so their wall times are on the high side. The Verilator build
+of the testbench took 20 minutes on two cores under that load.
+
+In the simulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 14 16 8 18
+
+   * - Row
+     - Contributions
+     - Results
+     - Deassertions, lane 0 and 1
+     - Latency min, mean, max
+     - Over 128
+     - Wall time, outcome
+
+   * - ``lockstep``
+     - 20,482
+     - 2,277
+     - 0 and 0
+     - 37, 39.5, 66
+     - 0
+     - 15 s, pass
+   * - ``lockstep_two``
+     - 4,667
+     - 421
+     - 0 and 0
+     - 37, 39.3, 48
+     - 0
+     - 11 s, pass
+   * - ``lockstep_pairs``
+     - 20,022
+     - 10,011
+     - 0 and 0
+     - 37, 47.7, 115
+     - 0
+     - 20 s, pass
+   * - ``lockstep_pairs_2``
+     - 20,038
+     - 10,019
+     - 47 and 55
+     - 37, 47.8, 125
+     - 0
+     - 21 s, fail
+   * - ``lockstep_pairs_3``
+     - 20,024
+     - 10,012
+     - 15 and 23
+     - 37, 49.8, 125
+     - 0
+     - 23 s, fail
+   * - ``lockstep_wide``
+     - 20,736
+     - 324
+     - 0 and 0
+     - 37, 39.3, 51
+     - 0
+     - 26 s, pass
+   * - ``lockstep_wide_2``
+     - 20,992
+     - 328
+     - 0 and 0
+     - 37, 39.2, 48
+     - 0
+     - 26 s, pass
+   * - ``lockstep_wide_3``
+     - 21,248
+     - 332
+     - 0 and 0
+     - 37, 39.1, 49
+     - 0
+     - 24 s, pass
+   * - ``lockstep_ladder``
+     - 20,361
+     - 3,258
+     - 0 and 0
+     - 37, 39.8, 52
+     - 0
+     - 20 s, pass
+   * - ``lockstep_ladder_2``
+     - 20,320
+     - 3,354
+     - 0 and 0
+     - 37, 39.9, 55
+     - 0
+     - 21 s, pass
+   * - ``lockstep_ladder_3``
+     - 20,265
+     - 3,348
+     - 0 and 0
+     - 37, 39.9, 62
+     - 0
+     - 22 s, pass
+
+In Verilator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 14 16 8 18
+
+   * - Row
+     - Contributions
+     - Results
+     - Deassertions, lane 0 and 1
+     - Latency min, mean, max
+     - Over 128
+     - Wall time, outcome
+
+   * - ``lockstep``
+     - 20,671
+     - 1,889
+     - 0 and 0
+     - 37, 39.4, 52
+     - 0
+     - 27 s, pass
+   * - ``lockstep_two``
+     - 5,212
+     - 452
+     - 0 and 0
+     - 37, 39.4, 48
+     - 0
+     - 7 s, pass
+   * - ``lockstep_pairs``
+     - 20,020
+     - 10,010
+     - 2 and 9
+     - 37, 48.1, 120
+     - 0
+     - 29 s, fail
+   * - ``lockstep_pairs_2``
+     - 20,020
+     - 10,010
+     - 0 and 0
+     - 37, 47.9, 118
+     - 0
+     - 27 s, pass
+   * - ``lockstep_pairs_3``
+     - 20,044
+     - 10,022
+     - 175 and 183
+     - 37, 50.5, 125
+     - 0
+     - 30 s, fail
+   * - ``lockstep_wide``
+     - 21,440
+     - 335
+     - 0 and 0
+     - 37, 39.1, 48
+     - 0
+     - 30 s, pass
+   * - ``lockstep_wide_2``
+     - 20,992
+     - 328
+     - 0 and 0
+     - 37, 39.2, 48
+     - 0
+     - 23 s, pass
+   * - ``lockstep_wide_3``
+     - 21,504
+     - 336
+     - 0 and 0
+     - 37, 39.3, 45
+     - 0
+     - 27 s, pass
+   * - ``lockstep_ladder``
+     - 20,403
+     - 3,280
+     - 0 and 0
+     - 37, 39.8, 55
+     - 0
+     - 30 s, pass
+   * - ``lockstep_ladder_2``
+     - 20,342
+     - 3,205
+     - 0 and 0
+     - 37, 39.9, 55
+     - 0
+     - 27 s, pass
+   * - ``lockstep_ladder_3``
+     - 20,169
+     - 3,318
+     - 0 and 0
+     - 37, 39.8, 55
+     - 0
+     - 29 s, pass
+
+Only rows with two-worker groups fail, each on a different seed in the two
+simulators, because their random streams differ. In the first eight
+deassertions of each lane, 12 to 17 results were waiting for the result port. ``lockstep_pairs_3`` in the
+simulator deasserts only after its budget was reached, when the workers that
+are left complete one slot with every contribution. The three ``pairs`` rows
+are listed as known failures. No result of any row was late or differed
+from the model.
 
 Cover points
 ------------
