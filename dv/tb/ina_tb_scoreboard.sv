@@ -5,6 +5,7 @@ class ina_latency_stats;
   int unsigned limit;
   bit enforce;
   int unsigned samples[$];
+  longint unsigned reference_cycles[$];
   int unsigned misses;
   int unsigned bucket_width = 8;
 
@@ -126,6 +127,7 @@ class ina_scoreboard;
   function void measure(ina_packet want, ina_packet seen);
     int unsigned cycles = int'(seen.first_cycle - want.reference_cycle);
     latency.samples.push_back(cycles);
+    latency.reference_cycles.push_back(want.reference_cycle);
     if (cycles <= latency.limit) begin
       if (latency.enforce) ina_report::pass();
       return;

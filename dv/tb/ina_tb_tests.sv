@@ -79,6 +79,7 @@ class ina_tests;
   // Lane deassertions and cycles counted when the budget was reached
   longint unsigned budget_ready_low[2];
   longint unsigned budget_cycles;
+  longint unsigned budget_reached_at;
 
   function new(ina_env env);
     this.env = env;
@@ -235,6 +236,7 @@ class ina_tests;
     traffic_cycles = tb_cycle - start_cycle;
     budget_ready_low = env.monitor.ready_low_with_valid;
     budget_cycles = env.monitor.counted_cycles;
+    budget_reached_at = tb_cycle;
     ina_report::note($sformatf(
                      "%0d contributions in %0d cycles, lane load %0.3f and %0.3f beats a cycle",
                      env.generator.contributions,
@@ -326,6 +328,10 @@ class ina_tests;
     ina_latency_stats latency = env.scoreboard.latency;
     longint unsigned latency_total = 0;
     int unsigned latency_min = 0;
+    int unsigned steady_max = 0;
+    int unsigned steady_misses = 0;
+    int unsigned tail_max = 0;
+    int unsigned tail_misses = 0;
 
     foreach (env.generator.flows[f]) begin
       ina_flow_workers workers = env.generator.flows[f];
@@ -369,6 +375,13 @@ class ina_tests;
     foreach (latency.samples[i]) begin
       latency_total += latency.samples[i];
       if (latency.samples[i] < latency_min) latency_min = latency.samples[i];
+      if (latency.reference_cycles[i] < budget_reached_at) begin
+        if (latency.samples[i] > steady_max) steady_max = latency.samples[i];
+        if (latency.samples[i] > latency.limit) steady_misses++;
+      end else begin
+        if (latency.samples[i] > tail_max) tail_max = latency.samples[i];
+        if (latency.samples[i] > latency.limit) tail_misses++;
+      end
     end
     $display("line rate: %0d contributions, %0d results, lane deassertions %0d and %0d",
              env.generator.contributions, latency.samples.size(),
@@ -381,6 +394,10 @@ class ina_tests;
     $display("line rate: latency min %0d mean %0.1f max %0d cycles, %0d over %0d", latency_min,
              latency.samples.size() == 0 ? 0.0 : real'(latency_total) / latency.samples.size(),
              latency.maximum(), latency.misses, latency.limit);
+    $display("line rate: completed before the budget was reached, max %0d cycles, %0d over %0d",
+             steady_max, steady_misses, latency.limit);
+    $display("line rate: completed after the budget was reached, max %0d cycles, %0d over %0d",
+             tail_max, tail_misses, latency.limit);
   endfunction
 
   task latency();
