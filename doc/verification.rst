@@ -157,7 +157,10 @@ each other on a lane without idle cycles, and the result port's ``tready`` is
 held high for the whole run. The budget is the number of contributions handed
 to the lanes before the workers begin to stop. After that, the workers finish
 every sequence that one of them has started, so a run sends somewhat more
-than its budget.
+than its budget. In that tail the workers that are ahead have stopped, and
+nearly every contribution still sent completes a slot. With two-worker groups
+this makes results faster than the result port can send them, which is the
+burst that the interface specification describes (section Latency).
 
 The ``+groups`` argument chooses the group sizes of the eight flows.
 
@@ -238,31 +241,33 @@ Each run prints its figures on lines that begin with ``line rate:``. They give
 the contributions sent and the results seen, the deassertion cycles of each
 lane and how many of them came before the budget was reached, the cycles with
 ``tready`` low of each lane out of the cycles counted, and the minimum, mean
-and maximum latency with the count of results above 128 cycles. A deassertion
+and maximum latency with the count of results above 128 cycles. The maximum
+and the count are given again for the results whose completing contribution
+ended before the budget was reached and for those after it. A deassertion
 prints its cycle, the lane, the number of results awaited and the result
 packet on the port at that moment.
 
 Results
 ~~~~~~~
 
-The figures below were measured with ``dv/run_tests.sh``, the script behind
-``make test``, on the eleven rows above alone, in the simulator and with
-``SIM_MODE=verilator``. The machine was shared and heavily loaded during the
-Verilator runs, so their wall times are on the high side. The Verilator build
-of the testbench took 20 minutes on two cores under that load.
+The simulator's figures come from ``make test``. The Verilator figures were
+measured with ``dv/run_tests.sh``, the script behind ``make test``, in
+``SIM_MODE=verilator`` on the eleven rows above alone. Each run had one core
+of a shared machine. Latency is in cycles.
 
 In the simulator:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 10 14 16 8 18
+   :widths: 20 11 9 11 13 12 10 14
 
    * - Row
      - Contributions
      - Results
      - Deassertions, lane 0 and 1
      - Latency min, mean, max
-     - Over 128
+     - Max before and after the budget
+     - Over 128 before and after
      - Wall time, outcome
 
    * - ``lockstep``
@@ -270,91 +275,103 @@ In the simulator:
      - 2,277
      - 0 and 0
      - 37, 39.5, 66
-     - 0
-     - 15 s, pass
+     - 52 and 66
+     - 0 and 0
+     - 19 s, pass
    * - ``lockstep_two``
      - 4,667
      - 421
      - 0 and 0
      - 37, 39.3, 48
-     - 0
-     - 11 s, pass
+     - 45 and 48
+     - 0 and 0
+     - 12 s, pass
    * - ``lockstep_pairs``
      - 20,022
      - 10,011
      - 0 and 0
      - 37, 47.7, 115
-     - 0
-     - 20 s, pass
+     - 95 and 115
+     - 0 and 0
+     - 18 s, pass
    * - ``lockstep_pairs_2``
-     - 20,038
-     - 10,019
-     - 47 and 55
-     - 37, 47.8, 125
-     - 0
-     - 21 s, fail
+     - 20,024
+     - 10,012
+     - 0 and 0
+     - 37, 48.2, 130
+     - 101 and 130
+     - 0 and 1
+     - 17 s, fail
    * - ``lockstep_pairs_3``
      - 20,024
      - 10,012
-     - 15 and 23
-     - 37, 49.8, 125
-     - 0
-     - 23 s, fail
+     - 0 and 0
+     - 37, 49.8, 148
+     - 93 and 148
+     - 0 and 5
+     - 19 s, fail
    * - ``lockstep_wide``
      - 20,736
      - 324
      - 0 and 0
      - 37, 39.3, 51
-     - 0
-     - 26 s, pass
+     - 48 and 51
+     - 0 and 0
+     - 19 s, pass
    * - ``lockstep_wide_2``
      - 20,992
      - 328
      - 0 and 0
      - 37, 39.2, 48
-     - 0
-     - 26 s, pass
+     - 45 and 48
+     - 0 and 0
+     - 21 s, pass
    * - ``lockstep_wide_3``
      - 21,248
      - 332
      - 0 and 0
      - 37, 39.1, 49
-     - 0
-     - 24 s, pass
+     - 45 and 49
+     - 0 and 0
+     - 20 s, pass
    * - ``lockstep_ladder``
      - 20,361
      - 3,258
      - 0 and 0
      - 37, 39.8, 52
-     - 0
-     - 20 s, pass
+     - 52 and 45
+     - 0 and 0
+     - 16 s, pass
    * - ``lockstep_ladder_2``
      - 20,320
      - 3,354
      - 0 and 0
      - 37, 39.9, 55
-     - 0
-     - 21 s, pass
+     - 55 and 48
+     - 0 and 0
+     - 15 s, pass
    * - ``lockstep_ladder_3``
      - 20,265
      - 3,348
      - 0 and 0
      - 37, 39.9, 62
-     - 0
-     - 22 s, pass
+     - 62 and 56
+     - 0 and 0
+     - 18 s, pass
 
 In Verilator:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 10 14 16 8 18
+   :widths: 20 11 9 11 13 12 10 14
 
    * - Row
      - Contributions
      - Results
      - Deassertions, lane 0 and 1
      - Latency min, mean, max
-     - Over 128
+     - Max before and after the budget
+     - Over 128 before and after
      - Wall time, outcome
 
    * - ``lockstep``
@@ -362,86 +379,100 @@ In Verilator:
      - 1,889
      - 0 and 0
      - 37, 39.4, 52
-     - 0
-     - 27 s, pass
+     - 52 and 52
+     - 0 and 0
+     - 29 s, pass
    * - ``lockstep_two``
      - 5,212
      - 452
      - 0 and 0
      - 37, 39.4, 48
-     - 0
+     - 48 and 45
+     - 0 and 0
      - 7 s, pass
    * - ``lockstep_pairs``
-     - 20,020
-     - 10,010
-     - 2 and 9
-     - 37, 48.1, 120
-     - 0
-     - 29 s, fail
+     - 20,036
+     - 10,018
+     - 0 and 0
+     - 37, 48.6, 180
+     - 103 and 180
+     - 0 and 15
+     - 25 s, fail
    * - ``lockstep_pairs_2``
      - 20,020
      - 10,010
      - 0 and 0
      - 37, 47.9, 118
-     - 0
-     - 27 s, pass
+     - 93 and 118
+     - 0 and 0
+     - 29 s, pass
    * - ``lockstep_pairs_3``
-     - 20,044
-     - 10,022
-     - 175 and 183
-     - 37, 50.5, 125
-     - 0
-     - 30 s, fail
+     - 20,038
+     - 10,019
+     - 0 and 0
+     - 37, 50.8, 193
+     - 117 and 193
+     - 0 and 19
+     - 31 s, fail
    * - ``lockstep_wide``
      - 21,440
      - 335
      - 0 and 0
      - 37, 39.1, 48
-     - 0
+     - 45 and 48
+     - 0 and 0
      - 30 s, pass
    * - ``lockstep_wide_2``
      - 20,992
      - 328
      - 0 and 0
      - 37, 39.2, 48
-     - 0
-     - 23 s, pass
+     - 45 and 48
+     - 0 and 0
+     - 27 s, pass
    * - ``lockstep_wide_3``
      - 21,504
      - 336
      - 0 and 0
      - 37, 39.3, 45
-     - 0
-     - 27 s, pass
+     - 45 and 45
+     - 0 and 0
+     - 29 s, pass
    * - ``lockstep_ladder``
      - 20,403
      - 3,280
      - 0 and 0
      - 37, 39.8, 55
-     - 0
-     - 30 s, pass
+     - 55 and 45
+     - 0 and 0
+     - 28 s, pass
    * - ``lockstep_ladder_2``
      - 20,342
      - 3,205
      - 0 and 0
      - 37, 39.9, 55
-     - 0
-     - 27 s, pass
+     - 55 and 51
+     - 0 and 0
+     - 29 s, pass
    * - ``lockstep_ladder_3``
      - 20,169
      - 3,318
      - 0 and 0
      - 37, 39.8, 55
-     - 0
-     - 29 s, pass
+     - 55 and 55
+     - 0 and 0
+     - 27 s, pass
 
-Only rows with two-worker groups fail, each on a different seed in the two
-simulators, because their random streams differ. In the first eight
-deassertions of each lane, 12 to 17 results were waiting for the result port. ``lockstep_pairs_3`` in the
-simulator deasserts only after its budget was reached, when the workers that
-are left complete one slot with every contribution. The three ``pairs`` rows
-are listed as known failures. No result of any row was late or differed
-from the model.
+No row lowers lane ``tready`` in either simulator, and every result matches
+the model bit for bit. Every result whose completing contribution ended
+before the budget was reached left within 128 cycles, at most 117 cycles
+after its ``tlast``. The rows that fail are all ``pairs`` rows, and they fail
+on latency alone, in the tail after the budget: ``lockstep_pairs_2`` and
+``lockstep_pairs_3`` in the simulator, and ``lockstep_pairs`` and
+``lockstep_pairs_3`` in Verilator, whose random stream gives other traffic.
+There the results of the last slots queue behind each other at the result
+port, up to 193 cycles. The three ``pairs`` rows are listed as known
+failures.
 
 Cover points
 ------------
