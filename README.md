@@ -125,7 +125,7 @@ macros, 170,040 um2, with 189 ps of worst setup slack in the netlist timing
 of the two ingress lanes.
 
 `make pnr` lays the units out one at a time (see `syn/README.rst`). Every unit
-that has finished meets setup and hold at the slow and fast corners at
+whose layout has finished meets setup and hold at the slow and fast corners at
 400 MHz, with every net routed, no DRC violation and its routed netlist proved
 equal to its RTL. `make gate` runs the synthesized netlist from X: every
 control output is known in each of the 200 cycles after reset, and `smoke` and
@@ -155,7 +155,12 @@ document).
   result queue takes the whole burst, so the lanes never stall, and the last
   results of the `burst` test wait up to 486 cycles (128). No single egress of
   this width can send them faster.
-- Layout: LAYOUT_STATUS
+- Layout: `make pnr` has not yet taken the whole block through layout on the
+  current RTL. The datapath, laid out whole at two element lanes with its 32
+  accumulator macros, and the egress, run again since its result queue
+  changed, spend well over an hour each in detailed routing, and neither run
+  had finished. Their timing after layout is therefore not known. The six
+  other units pass every check (see `syn/README.rst`).
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
