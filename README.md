@@ -161,6 +161,11 @@ document).
   changed, spend well over an hour each in detailed routing, and neither run
   had finished. Their timing after layout is therefore not known. The six
   other units pass every check (see `syn/README.rst`).
+- Test gaps: the lockstep rows draw flow windows of 2 to 16 only, so windows
+  of 32 and 64 are not run at line rate, and they pick flows rather than
+  workers uniformly. The top-level testbench treats an unknown lane `tready`
+  as low and does not check `irq` for unknown values; only the start-from-X
+  check of `make gate` does.
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
