@@ -702,11 +702,10 @@ drained. The run fails when an exclusion no longer matches its source line.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` on the 43 tests of
-the list, of which 42 passed. ``lockstep_pairs`` passes in the simulator but
-failed in Verilator, whose random stream gives it other traffic, with lane
-``tready`` low in 5 cycles on lane 0 and 10 on lane 1 out of 18,003. Its
-coverage is not counted, and the target reports it as a known failure.
+The figures below were measured with ``make coverage`` in ``.ci/run`` on the
+52 tests of the list, of which 50 passed. ``lockstep_pairs`` and
+``lockstep_pairs_3`` failed on result latency in the wind-down of the run,
+as listed in the known issues, and their coverage is not counted.
 
 Verilator counts a line point for each block of statements and each case
 item, and a branch point for each arm of an ``if`` and of a conditional
@@ -723,8 +722,8 @@ operator in procedural code.
      - 100.0% (134/134)
      - 100.0% (120/120)
    * - common
-     - 100.0% (3/3)
-     - 100.0% (6/6)
+     - 100.0% (23/23)
+     - 100.0% (54/54)
    * - ctrl
      - 98.9% (87/88)
      - 100.0% (48/48)
@@ -732,20 +731,20 @@ operator in procedural code.
      - 100.0% (34/34)
      - 100.0% (82/82)
    * - egress
-     - 100.0% (60/60)
-     - 100.0% (78/78)
+     - 100.0% (66/66)
+     - 100.0% (74/74)
    * - fp
-     - 100.0% (56/56)
-     - 100.0% (76/76)
+     - 100.0% (36/36)
+     - 100.0% (64/64)
    * - ingress
-     - 100.0% (46/46)
-     - 100.0% (58/58)
+     - 100.0% (40/40)
+     - 100.0% (52/52)
    * - sched
-     - 100.0% (23/23)
-     - 100.0% (20/20)
+     - 100.0% (26/26)
+     - 100.0% (24/24)
    * - all RTL
-     - 99.8% (443/444)
-     - 100.0% (488/488)
+     - 99.8% (446/447)
+     - 100.0% (518/518)
 
 Six points are excluded: the free slot case and the default of the slot state
 case in the classification, and the defaults of the teardown walk, of the two
@@ -755,8 +754,8 @@ The one line point that is missed is the saturation of an event counter at
 0xFFFFFFFF, which takes 2^32 events of one kind and no register can preload a
 counter. It stays in the figures because the design can reach it, and it
 leaves the counter file at 90.0% of its lines. The saturation is proved
-instead (section Counter rule proof). Every other RTL file is at 100%. All 215
-bins of the 20 covergroups were hit.
+instead (section Counter rule proof). Every other RTL file is at 100%. All 218
+bins of the covergroups were hit.
 
 The branch where a setup or teardown command is checked in the cycle in
 which a teardown releases its range was missed by every other test. The

@@ -132,12 +132,21 @@ control output is known in each of the 200 cycles after reset, and `smoke` and
 `lockstep_two` pass against the reference model (see the verification
 document).
 
-COVERAGE_PARAGRAPH
+`make coverage` runs the whole test list in Verilator and measures 99.8% of
+the RTL's line points (446 of 447) and 100% of its branch points (518), with
+six exclusions of unreachable defensive defaults, each with its reason in
+`dv/coverage/exclusions.txt`, and hits all 218 bins of the test plan's cover
+points. The one missed line is an event counter's saturation, which is proved
+instead. `.ci/run` passed in a fresh clone with an empty `HOME` in 37 minutes,
+over the half hour that CI aims at. The coverage step took 34 of those
+minutes, most of it in one compile of the Verilator build.
 
 `make formal` proves the slot and window logic at two flows and four slots and
 the counters' clear and saturation rule (eight proofs, unbounded), and covers
 the reachability of the proofs' states in one more job. `make mutants` runs
-the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: MUTANT_FIGURES.
+the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed by
+their tests, and one (m13) is proved equivalent to the design from reset by a
+miter proof. None is waived.
 `make model` checks the two protocol models (see the protocol models
 document).
 
