@@ -890,9 +890,11 @@ two flops, and all units run from the synchronized reset. Reset returns all
 control state to idle: flows idle and slots free, buffer entries free, head
 queues and send queues empty, the commit pipeline, scheduler, datapath stages
 and stream master empty, the stamp counter at zero, and the registers, counters
-and interrupt at their reset values. RAM contents, datapath operands and queue
-descriptors are not reset, because each use of them is qualified by a valid
-bit, count or state that is reset.
+and interrupt at their reset values. RAM contents, datapath operands and the
+descriptors of the send queues are not reset, because each use of them is
+qualified by a valid bit, count or state that is reset. The entries of the
+stream master's output queue and of the lane head queues are reset, because
+they drive ``m_axis`` and the head fields, which must be known from reset on.
 
 The lane ``tready`` flops reset low and drive the ports directly, so the reset
 tree stays off the output path. They are set by the first clock edge after the

@@ -175,6 +175,8 @@ document).
   workers uniformly. The top-level testbench treats an unknown lane `tready`
   as low and does not check `irq` for unknown values; only the start-from-X
   check of `make gate` does.
+- `.ci/run` took 37 minutes in its last run, over the half hour that CI aims
+  at, because of the Verilator build of the testbench with coverage.
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
