@@ -141,14 +141,14 @@ instead. `.ci/run` passed in a fresh clone with an empty `HOME` in 37 minutes,
 over the half hour that CI aims at. The coverage step took 34 of those
 minutes, most of it in one compile of the Verilator build.
 
-`make formal` proves the slot and window logic at two flows and four slots and
-the counters' clear and saturation rule (eight proofs, unbounded), and covers
-the reachability of the proofs' states in one more job. `make mutants` runs
-the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed by
-their tests, and one (m13) is proved equivalent to the design from reset by a
-miter proof. None is waived.
-`make model` checks the two protocol models (see the protocol models
-document).
+`make formal` runs nine jobs: six unbounded proofs of the slot and window
+logic at two flows and four slots, an unbounded proof of the counters' clear
+and saturation rule, the miter proof of mutant m13 from reset, and one job
+that covers the reachability of the proofs' states. `make mutants` runs the 30
+deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed by their
+tests, and one (m13) is proved equivalent to the design from reset by that
+miter proof. None is waived. `make model` checks the two protocol models (see
+the protocol models document).
 
 ## Known issues
 
