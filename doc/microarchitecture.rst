@@ -88,15 +88,19 @@ Units
      - APB4 registers, setup and teardown commands, drop and event counters,
        interrupt.
    * - Common
-     - ``ina_pkg``, ``ina_ram_1r1w``, ``ina_reset_sync``, ``ina_fp32_pkg``,
+     - ``ina_pkg``, ``ina_ram_1r1w``, ``ina_reset_sync``,
+       ``ina_shift_queue``, ``ina_fp32_pkg``, ``ina_fp32_align``,
        ``ina_fp32_add``, ``ina_fp32_twosum``
      - Types and constants, the RAM wrapper, the reset synchronizer, the
-       three-stage fp32 adder and the four-stage TwoSum node. The two cores
-       take the fp32 fields and the magnitude order, exponent difference and
-       leading-zero trees from ``ina_fp32_pkg``.
+       shift queue of the lane heads, the re-send queue and the stream
+       master, the three-stage fp32 adder and the four-stage TwoSum node. Both
+       cores start with the same front end, ``ina_fp32_align`` (operand
+       classes, magnitude order and exponent distance), and take the fp32
+       fields and the leading-zero tree from ``ina_fp32_pkg``.
 
 Each unit has a bound checker module (``ina_<unit>_chk``) in its folder with
-the concurrent assertions on its handshakes and invariants.
+the concurrent assertions on its handshakes and invariants. The shift queue,
+the result queue and the two fp32 cores have checkers of their own.
 
 Life of a contribution
 ----------------------
@@ -393,6 +397,12 @@ cycle P+g. Each step of a group sits at a fixed stage after its issue, and the
 datapath has no stalls and no handshakes. Each of the 16 element lanes holds
 two update units, one for each contribution of a merged pass, and one fold,
 which comes to five TwoSum nodes and nine adders per element lane.
+
+The number of element lanes is a parameter of ``ina_datapath``
+(``ELEMENT_LANES``, 16 by default). The unit layout of the datapath sets it to
+2, which builds a datapath of two lanes with 32 RAMs of 64 bits, and the
+elements past the last lane then read as zero. The block itself is built with
+16, and the memory counts below are for 16.
 
 An update unit computes ``(s, e) = TwoSum(S, x)``, writes s back as the new S
 and adds e to C. For a count below 4 we take S and C as -0 instead of the RAM
@@ -857,8 +867,9 @@ below, one flow at a time, taking the lowest-numbered draining flow first.
      - For an active slot, offers an abort request (slot, tag, count, bitmap,
        group tag) until the scheduler takes it, then goes back to scanning.
    * - Settle
-     - Waits one cycle, so that the descriptor of the last abort is in the
-       result queue.
+     - Waits one cycle. The descriptor of the last abort is then in the
+       scheduler's descriptor register, which the flow query also covers, and
+       it is in the result queue when the egress step starts.
    * - Egress
      - Waits until the flow query shows no pending result send and no queued
        or streaming re-send of the flow.
