@@ -37,7 +37,7 @@ Block diagram
                  |   | one pass  | descriptors |  result queue  |
                  |   | in four   |------------>|  re-send queue |---> m_axis
                  |   | cycles    |<------------|  result store  |
-                 |   +-----------+ ready, busy |  stream master |
+                 |   +-----------+   slot busy |  stream master |
                  |         | passes            |                |
                  |         v                   |                |
                  |   +---------------+ groups  |                |
@@ -194,9 +194,13 @@ forward and is applied with count 4 (the fifth contribution, phase 0) rather
 than with a second count 3.
 
 Setup and teardown reach the commit as ops from the control unit. An op is
-accepted, checked in the next cycle and applied at the end of that cycle, so it
-falls between two C1 reads of the flow table. Commits that read the flow table
-before it see the old flow state and commits after it the new one.
+accepted, checked in the next cycle and applied at the end of the cycle after
+the check, so it falls between two C1 reads of the flow table. Commits that
+read the flow table before it see the old flow state and commits after it the
+new one. The checks are registered to keep the range and overlap logic apart
+from the table writes. The state they read still holds when the op is applied,
+because commits never change a flow's state or free a slot, and the teardown
+walker holds its release during the check cycle.
 
 The verdict
 ~~~~~~~~~~~
@@ -874,8 +878,9 @@ below, one flow at a time, taking the lowest-numbered draining flow first.
      - Waits until the flow query shows no pending result send and no queued
        or streaming re-send of the flow.
    * - Release
-     - Frees the slots of the range and sets the flow idle. Teardown-done
-       pulses to the control unit one cycle later.
+     - Frees the slots of the range and sets the flow idle, one cycle later
+       when a setup or teardown op is in its check cycle. Teardown-done
+       pulses to the control unit one cycle after the release.
 
 The lanes step exists because a contribution committed before the teardown may
 still wait at a lane head. If the walker freed the range under it, a new flow
