@@ -878,9 +878,9 @@ below, one flow at a time, taking the lowest-numbered draining flow first.
      - Waits until the flow query shows no pending result send and no queued
        or streaming re-send of the flow.
    * - Release
-     - Frees the slots of the range and sets the flow idle, one cycle later
-       when a setup or teardown op is in its check cycle. Teardown-done
-       pulses to the control unit one cycle after the release.
+     - Frees the slots of the range and sets the flow idle. The release
+       waits while a setup or teardown op is in its check cycle.
+       Teardown-done pulses to the control unit one cycle after the release.
 
 The lanes step exists because a contribution committed before the teardown may
 still wait at a lane head. If the walker freed the range under it, a new flow
