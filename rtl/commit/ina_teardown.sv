@@ -146,8 +146,8 @@ module ina_teardown
           walk_state_d = walk_slot_last ? WALK_SETTLE : WALK_SCAN;
         end
       end
-      // The descriptor of the last abort reaches the egress queue one cycle after
-      // its ready, so the flow query waits one cycle before it is trusted.
+      // The last abort's descriptor is in the scheduler's register for this cycle
+      // and in the result queue from the next. The flow query covers both.
       WALK_SETTLE: begin
         walk_state_d = WALK_EGRESS;
       end

@@ -28,7 +28,7 @@ module ina_ctrl_counters
   localparam int unsigned CNT_RESEND = 10;
   localparam int unsigned CNT_INVALID = 11;
 
-  // Two lanes and the commit can hit one drop counter in a cycle
+  // Both lanes can hit one drop counter in the same cycle
   localparam int unsigned INC_W = 2;
   localparam logic [INC_W-1:0] INC_ONE = 1;
 

@@ -216,7 +216,7 @@ module ina_egress
   // head or abort of the pending seq itself cannot exist once it completed.
   // Re-sends count only with another seq, so a re-send that waits for its own
   // fold never holds that fold back. The pending bit lands a cycle after the
-  // push, which is still three cycles before the scheduler can decide again.
+  // push, which is still two cycles before the scheduler can decide again.
   always_comb begin
     for (int unsigned query = 0; query <= NUM_LANES; query++) begin
       egress_sched_busy[query] = result_slot_pending[sched_egress_query[query].slot];
