@@ -176,8 +176,8 @@ counted once.
 
 Each lane holds up to four frames. ``tready`` is high while a frame is being
 received, and between frames whenever a buffer entry is free. It falls only
-when all four entries hold frames that are waiting for their pass, which does
-not happen at line rate when the result port is ready.
+when all four entries hold good frames that their pass has not yet read, which
+does not happen at line rate when the result port is ready.
 
 Flows, windows and slots
 ------------------------
@@ -263,8 +263,10 @@ retransmit that finds the re-send queue full is dropped and counted, because
 its worker will send it again. The queue has eight entries. A re-send leaves
 it when the egress takes it as the next packet, which happens while the
 packet before it is still being sent. While a packet is held on a stalled
-port, nine re-sends can therefore wait and the tenth retransmit is dropped. Every
-drop increments the counter of its reason.
+port, nine re-sends can therefore wait and the tenth retransmit is dropped. A
+retransmit that is committed in the cycle in which the egress takes a re-send
+from a full queue is dropped as well, because the room that the take frees is
+seen only from the next cycle. Every drop increments the counter of its reason.
 
 Summation
 ---------

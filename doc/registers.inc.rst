@@ -309,7 +309,9 @@ flow 32 + *f* in the high word) set while the flow is active.
 ``FLOW_DRAINING_LO`` and ``FLOW_DRAINING_HI`` do the same for draining flows. A
 flow that is in neither is idle. ``TEARDOWN_FLOW`` bits 5:0 hold the flow of
 the latest teardown that completed. When several flows drain at once, software
-finds the ones that have finished in the two bitmaps.
+finds the ones that have finished in the two bitmaps. A flow's draining bit
+clears one cycle before its ``teardown_done`` bit is set and ``TEARDOWN_FLOW``
+takes its number.
 
 Interrupts
 ~~~~~~~~~~
@@ -343,10 +345,12 @@ The counters count frames dropped by reason and packets sent by kind. Each is
 32 bits wide, counts up from zero after reset and stops at 0xFFFFFFFF until it
 is cleared. Writing a one to bit *n* of ``CNT_CLEAR`` clears counter *n*,
 which is at offset 0x100 + 4 *n*. Only strobed bytes take effect, so a write
-of 0xFFF with all strobes clears every counter. A counter shows an event two
-cycles after the unit that detects it reports it to the control logic. Tests
-that compare counters should therefore read them once the traffic has
-settled.
+of 0xFFF with all strobes clears every counter. A read includes an event when
+its setup phase comes at least three cycles after the ``tlast`` handshake of
+a frame dropped as bad or malformed, seven cycles after that of a frame
+dropped at commit (eight on lane 1 when both lanes end a frame in the same
+cycle), or two cycles after the last beat of a sent packet. Tests that
+compare counters should therefore read them once the traffic has settled.
 
 .. list-table::
    :header-rows: 1
@@ -480,6 +484,6 @@ in the same cycle. The outcome of each is fixed.
        continues after it
      - ``pready`` rises in the second cycle after the block leaves reset, and
        the transfer completes then. A transfer whose setup phase is the first
-       cycle out of reset completes in the same cycle.
+       cycle out of reset also completes in that second cycle.
    * - Reset asserted while an op is in flight
      - The op is lost. Every flow returns to idle and ``CMD_STATUS`` reads 0.
