@@ -948,10 +948,12 @@ Budgets
      - At most 54 cycles in the ``latency`` test and at most 66 in the mixed
        ``lockstep`` rows (requirement 128), measured by ``make test``. With
        every flow at two workers the port is loaded to 8/9 and results wait
-       in the result queue: at most 117 cycles while the workers run in
-       lockstep, and up to 193 cycles for the last results of a run, when the
-       lagging workers complete their slots back to back. An estimate made
-       before the RTL gave 45 to 76 cycles for use case 1 traffic.
+       in the result queue. While the workers run in lockstep they wait at
+       most 101 cycles in ``make test`` and 117 in the Verilator runs of the
+       verification plan. The last results of a run, which the lagging
+       workers complete back to back, wait up to 148 and 193 cycles. An
+       estimate made before the RTL gave 45 to 76 cycles for use case 1
+       traffic.
    * - fp32 add, TwoSum
      - Three and four pipeline stages.
 
