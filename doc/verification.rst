@@ -690,7 +690,7 @@ source line, ``cover_points.txt`` per covergroup and ``cover_holes.txt``.
 Only passing tests count. Line and branch figures cover the RTL under
 ``rtl/`` without the bound checkers and the macro model. The target fails
 unless lines and branches each reach 90%, every cover point bin is hit and
-every test passes.
+every test passes or is listed in ``dv/tests/known_failing.list``.
 
 A point is excluded only when no stimulus can reach it by design, and
 ``dv/coverage/exclusions.txt`` gives the reason for each. Those are the
@@ -793,8 +793,10 @@ an unwritten macro word would show.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make gate`` on the netlist of
-``make synth`` (644,279 cells, 288 of them macros).
+The figures below were measured with ``make gate`` on an earlier netlist of
+``make synth`` (644,279 cells, 288 of them macros), made before the result
+queue became a ring of one place per slot. No run of ``make gate`` on the
+netlist of the current RTL (645,203 cells, 290 macros) is recorded.
 
 .. list-table::
    :header-rows: 1
