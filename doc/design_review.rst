@@ -77,11 +77,13 @@ was, what changed in the design, and the test that covers it. A test named here 
    * - Two-worker groups at full egress load with a four-entry result queue
        hold ``tready`` low for over a thousand cycles.
      - minor
-     - The result queue holds eight descriptors, counting passes still in the
-       fold, and result packets follow each other without gaps.
-     - ``lockstep_pairs`` (every flow with two workers), which passes in the
-       simulator and fails in Verilator with a few cycles of ``tready`` low,
-       listed as a known issue
+     - The result queue has a place for every slot (128 descriptors),
+       counting passes still in the fold, and result packets follow each
+       other without gaps.
+     - ``lockstep_pairs``, ``lockstep_pairs_2`` and ``lockstep_pairs_3``
+       (every flow with two workers), which keep lane ``tready`` high in both
+       simulators. Those that fail do so only on the latency of the last
+       results of a run, which is listed as a known issue.
    * - The plan gave two different waits for the completing pass.
      - minor
      - As the compensation loop case above.
@@ -124,7 +126,8 @@ was, what changed in the design, and the test that covers it. A test named here 
        send of its slot deadlocks if it counts a re-send of the slot's own
        sequence, which waits for that very result.
      - serious
-     - The hold counts only sends of another sequence number.
+     - The hold counts a re-send only when it carries another sequence
+       number.
      - ``model_resend_race``
    * - The result port is held low and a one-worker flow with a window of 32
        sends 32 contributions on lane 0, expecting a full result queue to stop
@@ -155,7 +158,8 @@ was, what changed in the design, and the test that covers it. A test named here 
        burst.
      - minor
      - The budget row gives the measured figures (54 cycles in ``latency``,
-       117 in ``lockstep_pairs``, 486 in ``burst``) and names the traffic
+       117 in the ``lockstep_pairs`` rows while the workers run in lockstep,
+       486 in ``burst``) and names the traffic
        that passes 128 cycles. The README row follows. If the burst counts as
        saturated lockstep traffic, its latency is a missed target and goes in
        the known issues.
@@ -165,11 +169,10 @@ was, what changed in the design, and the test that covers it. A test named here 
        when its sequence number differs. The design now has neither rule, so
        the model no longer checks the holds that the design uses.
      - minor
-     - The model's result queue gets one place per slot without the hold,
-       and a queued or streaming result counts for every sequence number. A
-       copy with these edits was prepared but not run, because the model
-       checker is not installed on the machine used for this review.
-     - ``make model``, once updated
+     - The model's result queue has one place per slot without the hold,
+       and a queued or streaming result counts for every sequence number.
+     - ``make model``, with the figures of the updated model in the protocol
+       models document
 
 The following cases were worked through the change with no fault found.
 Every decision is at least four cycles after the previous one, and the
