@@ -99,5 +99,8 @@ Teardown and abort passes, bad frames, several flows, reset, counters and the
 element data are not modelled. A result is the set of its contributors. The
 pipeline model has two buffer entries a lane instead of four, a re-send queue
 of one entry, results of two beats and a three-cycle fold, which keeps it under five
-minutes. The three-worker run drops slot reuse, duplicates and most of the
-fold to fit the same limit.
+minutes. The three-worker run drops slot reuse and duplicates, and has a
+one-cycle fold and one-beat results, to fit the same limit. The message model
+uses a sequence space of 8 in place of the 24-bit one, with the wrap two
+sequences into its run of six, and the pipeline model runs three sequences
+with no wrap.
