@@ -1,8 +1,8 @@
 // Bound checker of the control port
 module ina_ctrl_chk
   import ina_pkg::*;
+  import ina_ctrl_counter_chk::*;
 #(
-  parameter int unsigned NUM_COUNTERS = 12,
   parameter int unsigned INT_W = 3
 ) (
   input logic                                     clk,
@@ -40,9 +40,6 @@ module ina_ctrl_chk
   localparam int unsigned INT_OP_DONE = 0;
   localparam int unsigned INT_OP_ERROR = 1;
   localparam int unsigned INT_TEARDOWN_DONE = 2;
-  localparam int unsigned NUM_DROP_COUNTERS = 8;
-  localparam int unsigned INC_W = 2;
-  localparam logic [31:0] COUNTER_MAX = '1;
 
   logic                                  apb_setup;
   logic                                  apb_access;
@@ -57,10 +54,10 @@ module ina_ctrl_chk
   logic                                  op_accept;
   logic                                  op_outstanding_q;
   ina_op_e                               op_req_op_q;
-  logic    [      FLOW_W-1:0]            op_req_flow_q;
-  logic    [NUM_COUNTERS-1:0][INC_W-1:0] report_inc;
-  logic    [NUM_COUNTERS-1:0][INC_W-1:0] report_inc_s1;
-  logic    [NUM_COUNTERS-1:0][     31:0] counter_next;
+  logic         [      FLOW_W-1:0]       op_req_flow_q;
+  counter_inc_t                          report_inc;
+  counter_inc_t                          report_inc_s1;
+  logic         [NUM_COUNTERS-1:0][31:0] counter_next;
 
   assign apb_setup     = psel && !penable;
   assign apb_access    = psel && penable;
@@ -95,21 +92,13 @@ module ina_ctrl_chk
 
   // Events of each counter in one cycle, and the value that they give one
   // cycle after their add
-  always_comb begin
-    report_inc = '0;
-    for (int unsigned counter = 0; counter < NUM_DROP_COUNTERS; counter++) begin
-      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        report_inc[counter] = report_inc[counter]
-            + INC_W'(ingress_ctrl_drop_valid[lane] && (ingress_ctrl_drop[lane] == ina_drop_e'(counter + 1)));
-      end
-      report_inc[counter] = report_inc[counter]
-          + INC_W'(commit_ctrl_drop_valid && (commit_ctrl_drop == ina_drop_e'(counter + 1)));
-    end
-    report_inc[NUM_DROP_COUNTERS]   = INC_W'(egress_ctrl_event.result);
-    report_inc[NUM_DROP_COUNTERS+1] = INC_W'(egress_ctrl_event.aborted);
-    report_inc[NUM_DROP_COUNTERS+2] = INC_W'(egress_ctrl_event.resend);
-    report_inc[NUM_DROP_COUNTERS+3] = INC_W'(egress_ctrl_event.invalid);
-  end
+  assign report_inc = counter_events(
+      ingress_ctrl_drop_valid,
+      ingress_ctrl_drop,
+      commit_ctrl_drop_valid,
+      commit_ctrl_drop,
+      egress_ctrl_event
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,13 +110,8 @@ module ina_ctrl_chk
 
   always_comb begin
     for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
-      if (counter_clear[counter]) begin
-        counter_next[counter] = 32'(report_inc_s1[counter]);
-      end else if ({1'b0, counter_value[counter]} + 33'(report_inc_s1[counter]) > 33'(COUNTER_MAX)) begin
-        counter_next[counter] = COUNTER_MAX;
-      end else begin
-        counter_next[counter] = counter_value[counter] + 32'(report_inc_s1[counter]);
-      end
+      counter_next[counter] =
+          counter_after_add(counter_value[counter], report_inc_s1[counter], counter_clear[counter]);
     end
   end
 
@@ -223,8 +207,7 @@ module ina_ctrl_chk
 endmodule
 
 bind ina_ctrl ina_ctrl_chk #(
-  .NUM_COUNTERS(NUM_COUNTERS),
-  .INT_W       (INT_W)
+  .INT_W(INT_W)
 ) u_ctrl_chk (
   .clk                            (clk),
   .rst_n                          (rst_n),
