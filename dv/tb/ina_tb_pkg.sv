@@ -26,9 +26,12 @@ package ina_tb_pkg;
   `include "ina_tb_env.sv"
   `include "ina_tb_ctrl_port.sv"
   `include "ina_tb_ctrl_logs.sv"
-  `include "ina_tb_tests_ctrl.sv"
+
+  // The generic tests start the control suite, which extends them
+  typedef class ina_ctrl_tests;
   `include "ina_tb_tests.sv"
   `include "ina_tb_tests_directed.sv"
+  `include "ina_tb_tests_ctrl.sv"
   `include "ina_tb_tests_loss.sv"
   `include "ina_tb_tests_cover.sv"
   `include "ina_tb_tests_models.sv"

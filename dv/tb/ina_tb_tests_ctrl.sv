@@ -13,15 +13,13 @@ class ina_flow_commit_log extends ina_commit_listener;
   endfunction
 endclass
 
-class ina_ctrl_tests;
-  ina_env env;
+class ina_ctrl_tests extends ina_directed_tests;
   ina_ctrl_port port;
   ina_ctrl_scoreboard scoreboard;
   ina_ctrl_packet_log packets;
   ina_ctrl_commit_log commits;
   ina_ctrl_counts counts;
   longint unsigned sent_of_flow[int];
-  int unsigned wait_limit = 20000;
 
   // Reset observations
   int unsigned reset_violations;
@@ -31,7 +29,7 @@ class ina_ctrl_tests;
   bit first_beat_seen;
 
   function new(ina_env env);
-    this.env = env;
+    super.new(env, 20000);
     scoreboard = new();
     scoreboard.listeners = env.scoreboard.listeners;
     env.scoreboard = scoreboard;
@@ -81,10 +79,6 @@ class ina_ctrl_tests;
     endcase
   endfunction
 
-  task cycles(int unsigned count);
-    env.cycles(count);
-  endtask
-
   function ina_flow_config flow_settings(int unsigned base, int unsigned log2_window, rank_mask_t mask, bit [7:0] tag,
                                          seq_t start);
     ina_flow_config settings = new();
@@ -106,13 +100,6 @@ class ina_ctrl_tests;
   function void ranks_of(rank_mask_t mask, ref int ranks[$]);
     ranks.delete();
     for (int r = 0; r < int'(RANKS); r++) if (mask[r]) ranks.push_back(r);
-  endfunction
-
-  function ina_frame make_frame(int flow, seq_t seq, int rank);
-    ina_frame frame = new(flow, seq, rank);
-    frame.fill_random();
-    frame.reserved = {7{$urandom}};
-    return frame;
   endfunction
 
   function longint unsigned sent(int flow);
@@ -181,16 +168,12 @@ class ina_ctrl_tests;
     end
   endtask
 
+  // One bound for the lanes and the packets together
   task wait_all(string what);
     longint unsigned start = tb_cycle;
-    while (!env.lanes_idle() || scoreboard.outstanding != 0) begin
-      if (tb_cycle - start > wait_limit) begin
-        ina_report::fail($sformatf(
-                         "%s: %0d packets still missing after %0d cycles", what, scoreboard.outstanding, wait_limit));
-        return;
-      end
-      cycles(1);
-    end
+    wait_lanes_bounded(what);
+    if (!env.lanes_idle()) return;
+    wait_packets_bounded(what, wait_limit, start);
     cycles(20);
   endtask
 

@@ -22,15 +22,13 @@ class ina_directed_tests extends ina_tests;
     end
   endtask
 
-  // A wait that times out stops the later ones from waiting for the same packets
-  task wait_expected(string what, int unsigned limit);
-    longint unsigned start;
-    wait_lanes_bounded(what);
-    start = tb_cycle;
+  // The bound counts from the caller's start. A wait that times out stops the
+  // later ones from waiting for the same packets.
+  task wait_packets_bounded(string what, int unsigned limit, longint unsigned start);
     while (env.scoreboard.outstanding > given_up) begin
       if (tb_cycle - start > limit) begin
         ina_report::fail($sformatf(
-                         "%s: %0d expected packets still missing %0d cycles after the last frame",
+                         "%s: %0d expected packets still missing after %0d cycles",
                          what,
                          env.scoreboard.outstanding - given_up,
                          limit
@@ -40,5 +38,11 @@ class ina_directed_tests extends ina_tests;
       end
       cycles(1);
     end
+  endtask
+
+  // The packet bound counts from the last frame
+  task wait_expected(string what, int unsigned limit);
+    wait_lanes_bounded(what);
+    wait_packets_bounded(what, limit, tb_cycle);
   endtask
 endclass
