@@ -54,27 +54,36 @@ module ina_egress_chk
 
   localparam int unsigned QUEUES = 2;
   localparam int unsigned BEAT_IDX_W = $clog2(PAYLOAD_BEATS);
+  localparam int unsigned PICKED_DEPTH = 4;
+  localparam int unsigned PICKED_W = $clog2(PICKED_DEPTH + 1);
 
-  ina_egress_user_t                                   user;
-  ina_egress_user_t                                   packet_user_q;
-  logic             [     DEST_W-1:0]                 packet_dest_q;
-  logic             [ BEAT_IDX_W-1:0]                 packet_beat_q;
-  logic                                               handshake;
+  ina_egress_user_t                                    user;
+  ina_egress_user_t                                    packet_user_q;
+  logic             [      DEST_W-1:0]                 packet_dest_q;
+  logic             [  BEAT_IDX_W-1:0]                 packet_beat_q;
+  logic                                                handshake;
 
   // Groups written per slot since its last result descriptor
-  logic             [  NUM_SLOTS-1:0][NUM_GROUPS-1:0] written_groups_q;
-  logic             [  NUM_SLOTS-1:0][     SEQ_W-1:0] written_seq_q;
-  logic             [  NUM_SLOTS-1:0][    FLOW_W-1:0] pushed_flow_q;
-  logic             [  NUM_SLOTS-1:0][     SEQ_W-1:0] pushed_seq_q;
-  logic             [  NUM_SLOTS-1:0]                 written_last_q;
-  logic             [GROUP_IDX_W-1:0]                 read_group;
-  logic                                               overwrite_in_use;
-  logic                                               clear_in_use;
-  logic                                               query_flow_pending;
+  logic             [   NUM_SLOTS-1:0][NUM_GROUPS-1:0] written_groups_q;
+  logic             [   NUM_SLOTS-1:0][     SEQ_W-1:0] written_seq_q;
+  logic             [   NUM_SLOTS-1:0][    FLOW_W-1:0] pushed_flow_q;
+  logic             [   NUM_SLOTS-1:0][     SEQ_W-1:0] pushed_seq_q;
+  logic             [   NUM_SLOTS-1:0]                 written_last_q;
+  logic             [ GROUP_IDX_W-1:0]                 read_group;
+  logic                                                overwrite_in_use;
+  logic                                                clear_in_use;
+  logic                                                query_flow_pending;
 
   // Heads whose result is in the store, and round robin skips of them
-  logic             [     QUEUES-1:0]                 head_stored;
-  logic             [     QUEUES-1:0]                 skipped_q;
+  logic             [      QUEUES-1:0]                 head_stored;
+  logic             [      QUEUES-1:0]                 skipped_q;
+
+  // Sends taken from the queues whose first beat has not left the port
+  ina_send_desc_t   [PICKED_DEPTH-1:0]                 picked_q;
+  logic             [    PICKED_W-1:0]                 picked_count_q;
+  ina_send_desc_t                                      popped_desc;
+  logic                                                first_taken;
+  logic             [    PICKED_W-1:0]                 picked_kept;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -193,6 +202,30 @@ module ina_egress_chk
     end
   end
 
+  // Picked sends in pick order
+  assign popped_desc = stream_queue_pop[1] ? queue_stream_head[1] : queue_stream_head[0];
+  assign first_taken = handshake && user.first;
+  assign picked_kept = picked_count_q - PICKED_W'(first_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked_q       <= '0;
+      picked_count_q <= '0;
+    end else begin
+      automatic ina_send_desc_t [PICKED_DEPTH-1:0] picked = picked_q;
+      if (first_taken) begin
+        for (int unsigned index = 0; index < PICKED_DEPTH - 1; index++) begin
+          picked[index] = picked[index+1];
+        end
+      end
+      if ((|stream_queue_pop) && (picked_kept < PICKED_W'(PICKED_DEPTH))) begin
+        picked[picked_kept[PICKED_W-2:0]] = popped_desc;
+      end
+      picked_q       <= picked;
+      picked_count_q <= picked_kept + PICKED_W'(|stream_queue_pop);
+    end
+  end
+
   // Stream master rules
   /* verilator lint_off SYNCASYNCNET */
   a_reset_idle :
@@ -225,6 +258,20 @@ module ina_egress_chk
     (user.kind == packet_user_q.kind) && (user.flow == packet_user_q.flow)
     && (user.seq == packet_user_q.seq) && (user.bitmap == packet_user_q.bitmap)
     && (m_axis_tdest == packet_dest_q));
+
+  // Sends reach the port in pick order with the fields they were picked with
+  a_pick_one_queue :
+  assert property ($onehot0(stream_queue_pop));
+
+  a_picked_bounded :
+  assert property ((|stream_queue_pop) |-> picked_kept < PICKED_W'(PICKED_DEPTH));
+
+  a_first_beat_picked :
+  assert property (m_axis_tvalid && user.first |->
+    (picked_count_q != '0) && (user.kind == picked_q[0].kind)
+    && (user.flow[FLOW_W-1:0] == picked_q[0].flow) && ((user.flow >> FLOW_W) == '0)
+    && (user.seq == picked_q[0].seq)
+    && (user.bitmap == picked_q[0].bitmap) && (m_axis_tdest == picked_q[0].dest));
 
   a_event_at_last :
   assert property ((handshake && m_axis_tlast)

@@ -1,7 +1,5 @@
 // Result queue assertions
 
-// The checker reads only the slot of the descriptors
-/* verilator lint_off UNUSEDSIGNAL */
 module ina_result_queue_chk
   import ina_pkg::*;
 #(
@@ -30,16 +28,16 @@ module ina_result_queue_chk
   localparam int unsigned TOTAL_W = FILL_W + 1;
 
   // Descriptors taken by the stream whose last beat has not left yet
-  logic [TOTAL_W-1:0]             streaming_q;
-  logic [TOTAL_W-1:0]             held;
-  logic [TOTAL_W-1:0]             pending_count;
-  logic [TOTAL_W-1:0]             flow_count_sum;
+  logic           [TOTAL_W-1:0] streaming_q;
+  logic           [TOTAL_W-1:0] held;
+  logic           [TOTAL_W-1:0] pending_count;
+  logic           [TOTAL_W-1:0] flow_count_sum;
 
-  // Slot order of the pushes, to check the head against
-  logic [INDEX_W-1:0]             order_write_q;
-  logic [INDEX_W-1:0]             order_read_q;
-  logic [  DEPTH-1:0][SLOT_W-1:0] order_slot_q;
-  logic                           head_load_q;
+  // Descriptors in push order, to check the head against
+  logic           [INDEX_W-1:0] order_write_q;
+  logic           [INDEX_W-1:0] order_read_q;
+  ina_send_desc_t [  DEPTH-1:0] order_desc_q;
+  logic                         head_load_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -77,12 +75,14 @@ module ina_result_queue_chk
     if (!rst_n) begin
       order_write_q <= '0;
       order_read_q  <= '0;
-      order_slot_q  <= '0;
-      head_load_q   <= 1'b0;
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        order_desc_q[index] <= '0;
+      end
+      head_load_q <= 1'b0;
     end else begin
       head_load_q <= fetch_valid_q;
       if (push_valid) begin
-        order_slot_q[order_write_q] <= push_desc.slot;
+        order_desc_q[order_write_q] <= push_desc;
         order_write_q <= order_write_q + 1'b1;
       end
       if (head_load_q) begin
@@ -114,8 +114,12 @@ module ina_result_queue_chk
   a_head_pending :
   assert property (head_valid |-> slot_pending[head_desc.slot]);
 
+  // Every descriptor reaches the head whole and in push order
   a_head_in_push_order :
-  assert property (head_load_q |-> head_valid && (head_desc.slot == order_slot_q[order_read_q]));
+  assert property (head_load_q |-> head_valid && (head_desc == order_desc_q[order_read_q]));
+
+  a_head_held :
+  assert property (head_valid && !pop |=> head_valid && $stable(head_desc));
 
   a_pop_valid_head :
   assert property (pop |-> head_valid);
@@ -130,7 +134,6 @@ module ina_result_queue_chk
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
-/* verilator lint_on UNUSEDSIGNAL */
 
 bind ina_result_queue ina_result_queue_chk #(
     .DEPTH(DEPTH),
