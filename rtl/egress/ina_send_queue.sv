@@ -1,11 +1,10 @@
 // Send descriptor queue with every entry visible
 //
-// A push is first taken into an input stage and enters the shift queue in the
-// next cycle, which keeps the late push from the scheduler's decision off the
-// wide entry enables. The stage and every entry are flops with their own valid
-// bit, so the egress compares all of them against the slot and flow queries.
-// The registered ready promises room for one push in the next cycle without
-// counting that cycle's pop.
+// A push waits one cycle in an input stage and then enters the shift queue.
+// The stage and every entry are flops with their own valid bit, so the egress
+// compares all of them against the slot and flow queries. The registered ready
+// promises room for one push in the next cycle without counting that cycle's
+// pop.
 module ina_send_queue
   import ina_pkg::*;
 #(
