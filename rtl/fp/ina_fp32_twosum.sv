@@ -138,9 +138,6 @@ module ina_fp32_twosum
     align_s0.distant_err = (smaller_s0[MAG_W-1:0] == '0) ? FP32_NEG_ZERO : smaller_s0;
 
     // Header fields
-    // They are copied one by one so that the distant fields keep their place
-    // among them in the register. Synthesis maps a reordered register to a
-    // different netlist, whose timing and layout would have to be redone.
     align_s0.nan = align_header_s0.nan;
     align_s0.infinity = align_header_s0.infinity;
     align_s0.sign = align_header_s0.sign;
