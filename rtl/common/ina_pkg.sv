@@ -133,8 +133,7 @@ package ina_pkg;
     logic [RANK_W-1:0]  rank;
   } ina_commit_req_t;
 
-  // Commit to ingress, the verdict on one committed entry. An entry that is
-  // not applied is released; an applied one waits for its pass.
+  // Commit to ingress, the verdict on one committed entry
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
     logic               applied;
