@@ -96,7 +96,8 @@ Units
        master, the three-stage fp32 adder and the four-stage TwoSum node. Both
        cores start with the same front end, ``ina_fp32_align`` (operand
        classes, magnitude order and exponent distance), and take the fp32
-       fields and the leading-zero tree from ``ina_fp32_pkg``.
+       fields, the leading-zero tree and the normalization of a cancelled sum
+       from ``ina_fp32_pkg``.
 
 Each unit has a bound checker module (``ina_<unit>_chk``) in its folder with
 the concurrent assertions on its handshakes and invariants. The shift queue,

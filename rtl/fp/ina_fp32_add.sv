@@ -20,11 +20,7 @@ module ina_fp32_add
   localparam int unsigned GRS_W = 3;
   localparam int unsigned CANCEL_LOW = GRS_W - 1;
   localparam int unsigned CANCEL_TOP = ALIGN_W - 2 - ROUND_SHIFT_MAX;
-  localparam int unsigned CANCEL_W = CANCEL_TOP - CANCEL_LOW + 1;
   localparam int unsigned ALIGN_LEVELS = $clog2(ALIGN_W);
-  localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
-    1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
-  };
 
   // The aligned fields are carry, significand, guard, round and sticky. The
   // smaller operand is already inverted for a subtraction.
@@ -45,11 +41,6 @@ module ina_fp32_add
 
   function automatic logic [ALIGN_W-1:0] significand(input logic [MAG_W-1:0] magnitude);
     return {1'b0, magnitude[MAG_W-1:FRAC_W] != '0, magnitude[FRAC_W-1:0], GRS_W'(0)};
-  endfunction
-
-  function automatic logic [ZERO_COUNT_W-1:0] cancel_leading_zeros(
-      input logic [CANCEL_W-1:0] value);
-    return leading_zeros({value, {(ZERO_COUNT_SPAN - CANCEL_W) {1'b1}}});
   endfunction
 
   logic                        valid_s1;
@@ -146,34 +137,24 @@ module ina_fp32_add
   // Stage 3: normalize, round and pack
   // A sum that needs rounding has its leading one in the top three positions,
   // so the rounding path shifts by two at most. A deeper leading one comes from
-  // cancelling operands at most one position apart. That sum is exact and lies
-  // in the bits just below, where a narrow count and shift normalize it. A
-  // marker bit at the position of the smallest exponent stops both, so a
-  // result that would fall below it stays subnormal.
-  logic [    CANCEL_W-1:0] cancel_floor_s2;
-  logic [    CANCEL_W-1:0] cancel_bounded_s2;
-  logic                    round_path_s2;
-  logic [     ALIGN_W-1:0] window_s2;
-  logic [       EXP_W-1:0] window_exponent_s2;
-  logic [         EXP_W:0] exponent_top_s2;
-  logic                    overflow_s2;
-  logic                    guard_s2;
-  logic                    sticky_s2;
-  logic                    round_up_s2;
-  logic [       EXP_W-1:0] window_exponent_field_s2;
-  logic [       EXP_W-1:0] window_exponent_next_s2;
-  logic [        FRAC_W:0] rounded_fraction_s2;
-  logic [       MAG_W-1:0] rounded_magnitude_s2;
-  logic [ZERO_COUNT_W-1:0] cancel_shift_s2;
-  logic [    CANCEL_W-1:0] cancel_normalized_s2;
-  logic [       EXP_W-1:0] cancel_exponent_s2;
-  logic [       MAG_W-1:0] cancel_magnitude_s2;
-  logic                    zero_s2;
-  logic [        FP_W-1:0] result_s2;
+  // cancellation, and the package's cancel_magnitude normalizes that sum.
+  logic               round_path_s2;
+  logic [ALIGN_W-1:0] window_s2;
+  logic [  EXP_W-1:0] window_exponent_s2;
+  logic [    EXP_W:0] exponent_top_s2;
+  logic               overflow_s2;
+  logic               guard_s2;
+  logic               sticky_s2;
+  logic               round_up_s2;
+  logic [  EXP_W-1:0] window_exponent_field_s2;
+  logic [  EXP_W-1:0] window_exponent_next_s2;
+  logic [   FRAC_W:0] rounded_fraction_s2;
+  logic [  MAG_W-1:0] rounded_magnitude_s2;
+  logic [  MAG_W-1:0] cancel_magnitude_s2;
+  logic               zero_s2;
+  logic [   FP_W-1:0] result_s2;
 
   always_comb begin
-    cancel_floor_s2 = CANCEL_W'(CANCEL_MARKER >> sum_s2.exponent);
-    cancel_bounded_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] | cancel_floor_s2;
     zero_s2 = sum_s2.total == '0;
 
     // Rounding window
@@ -206,14 +187,7 @@ module ina_fp32_add
     };
 
     // Cancellation
-    cancel_shift_s2 = cancel_leading_zeros(cancel_bounded_s2);
-    cancel_normalized_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] << cancel_shift_s2;
-    cancel_exponent_s2 = sum_s2.exponent - EXP_W'(ROUND_SHIFT_MAX) - EXP_W'(cancel_shift_s2);
-    cancel_magnitude_s2 = {
-      cancel_normalized_s2[CANCEL_W-1] ? cancel_exponent_s2 : EXP_W'(0),
-      cancel_normalized_s2[CANCEL_W-2:0],
-      (FRAC_W - CANCEL_W + 1)'(0)
-    };
+    cancel_magnitude_s2 = cancel_magnitude(sum_s2.total[CANCEL_TOP:CANCEL_LOW], sum_s2.exponent);
 
     // Specials
     if (sum_s2.nan) begin

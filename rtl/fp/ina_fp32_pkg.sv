@@ -100,4 +100,35 @@ package ina_fp32_pkg;
     return count[0];
   endfunction
 
+  // Cancellation
+  // A sum whose leading one lies below its top three positions comes from
+  // operands at most one position apart. It is exact and fits in the field
+  // below those positions, which ends one bit under the significand, so a
+  // narrow count and shift normalize it. A marker bit at the position of the
+  // smallest exponent stops both, and a result that would fall below it stays
+  // subnormal.
+  localparam int unsigned CANCEL_W = SIG_W - 1;
+  localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
+    1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
+  };
+
+  // The exponent is the sum's own before normalizing, which belongs to the
+  // position two above the top of the field.
+  function automatic logic [MAG_W-1:0] cancel_magnitude(input logic [CANCEL_W-1:0] field,
+                                                        input logic [EXP_W-1:0] exponent);
+    logic [    CANCEL_W-1:0] bounded;
+    logic [ZERO_COUNT_W-1:0] shift;
+    logic [    CANCEL_W-1:0] normalized;
+    logic [       EXP_W-1:0] normalized_exponent;
+    bounded = field | CANCEL_W'(CANCEL_MARKER >> exponent);
+    shift = leading_zeros({bounded, {(ZERO_COUNT_SPAN - CANCEL_W) {1'b1}}});
+    normalized = field << shift;
+    normalized_exponent = exponent - EXP_W'(ROUND_SHIFT_MAX) - EXP_W'(shift);
+    return {
+      normalized[CANCEL_W-1] ? normalized_exponent : EXP_W'(0),
+      normalized[CANCEL_W-2:0],
+      (FRAC_W - CANCEL_W + 1)'(0)
+    };
+  endfunction
+
 endpackage

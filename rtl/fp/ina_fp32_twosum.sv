@@ -26,11 +26,7 @@ module ina_fp32_twosum
   localparam int unsigned SHIFT_W = $clog2(EXACT_W + 1);
   localparam int unsigned CANCEL_LOW = BELOW_W - 1;
   localparam int unsigned CANCEL_TOP = EXACT_W - 2 - ROUND_SHIFT_MAX;
-  localparam int unsigned CANCEL_W = CANCEL_TOP - CANCEL_LOW + 1;
   localparam logic [MAG_W-1:0] MAG_MAX_FINITE = {EXP_MAX - EXP_W'(1), {FRAC_W{1'b1}}};
-  localparam logic [CANCEL_W+ROUND_SHIFT_MAX:0] CANCEL_MARKER = {
-    1'b1, {(CANCEL_W + ROUND_SHIFT_MAX) {1'b0}}
-  };
 
   // The exact fields are carry, significand and the bits below it. The smaller
   // operand is already inverted for a subtraction.
@@ -73,11 +69,6 @@ module ina_fp32_twosum
 
   function automatic logic [EXACT_W-1:0] significand(input logic [MAG_W-1:0] magnitude);
     return {1'b0, magnitude[MAG_W-1:FRAC_W] != '0, magnitude[FRAC_W-1:0], BELOW_W'(0)};
-  endfunction
-
-  function automatic logic [ZERO_COUNT_W-1:0] cancel_leading_zeros(
-      input logic [CANCEL_W-1:0] value);
-    return leading_zeros({value, {(ZERO_COUNT_SPAN - CANCEL_W) {1'b1}}});
   endfunction
 
   function automatic logic [ZERO_COUNT_W-1:0] tail_leading_zeros(input logic [TAIL_W-1:0] value);
@@ -177,37 +168,29 @@ module ina_fp32_twosum
   // Stage 3: normalize and round
   // A sum that is not exact has its leading one in the top three positions, so
   // rounding and the error need only a shift of up to two. A deeper leading one
-  // comes from cancelling operands at most one position apart. That sum is
-  // exact and lies in the bits just below, where a narrow count and shift
-  // normalize it. The marker bit stops both at the smallest exponent.
-  logic [    CANCEL_W-1:0] cancel_floor_s2;
-  logic [    CANCEL_W-1:0] cancel_bounded_s2;
-  logic                    round_path_s2;
-  logic                    carry_s2;
-  logic                    second_s2;
-  logic                    third_s2;
-  logic [     EXACT_W-1:0] shifted_s2;
-  logic [      TAIL_W-1:0] negated_sum_tail_s2;
-  logic [      TAIL_W-1:0] negated_shifted_tail_s2;
-  logic [       EXP_W-1:0] shifted_exponent_s2;
-  logic [     EXACT_W-1:0] window_s2;
-  logic [      TAIL_W-1:0] negated_tail_s2;
-  logic [       EXP_W-1:0] window_exponent_s2;
-  logic [         EXP_W:0] exponent_top_s2;
-  logic [      TAIL_W-1:0] tail_s2;
-  logic                    sticky_s2;
-  logic                    round_up_s2;
-  logic                    overflow_s2;
-  logic [       MAG_W-1:0] window_magnitude_s2;
-  logic [ZERO_COUNT_W-1:0] cancel_shift_s2;
-  logic [    CANCEL_W-1:0] cancel_normalized_s2;
-  logic [       EXP_W-1:0] cancel_exponent_s2;
-  logic [       MAG_W-1:0] cancel_magnitude_s2;
-  logic                    zero_s2;
+  // comes from cancellation, and the package's cancel_magnitude normalizes
+  // that sum.
+  logic               round_path_s2;
+  logic               carry_s2;
+  logic               second_s2;
+  logic               third_s2;
+  logic [EXACT_W-1:0] shifted_s2;
+  logic [ TAIL_W-1:0] negated_sum_tail_s2;
+  logic [ TAIL_W-1:0] negated_shifted_tail_s2;
+  logic [  EXP_W-1:0] shifted_exponent_s2;
+  logic [EXACT_W-1:0] window_s2;
+  logic [ TAIL_W-1:0] negated_tail_s2;
+  logic [  EXP_W-1:0] window_exponent_s2;
+  logic [    EXP_W:0] exponent_top_s2;
+  logic [ TAIL_W-1:0] tail_s2;
+  logic               sticky_s2;
+  logic               round_up_s2;
+  logic               overflow_s2;
+  logic [  MAG_W-1:0] window_magnitude_s2;
+  logic [  MAG_W-1:0] cancel_magnitude_s2;
+  logic               zero_s2;
 
   always_comb begin
-    cancel_floor_s2 = CANCEL_W'(CANCEL_MARKER >> sum_s2.exponent);
-    cancel_bounded_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] | cancel_floor_s2;
     zero_s2 = sum_s2.total == '0;
 
     // Rounding window
@@ -244,14 +227,7 @@ module ina_fp32_twosum
     round_up_s2 = tail_s2[TAIL_W-1] && (sticky_s2 || window_s2[TAIL_W]);
 
     // Cancellation
-    cancel_shift_s2 = cancel_leading_zeros(cancel_bounded_s2);
-    cancel_normalized_s2 = sum_s2.total[CANCEL_TOP:CANCEL_LOW] << cancel_shift_s2;
-    cancel_exponent_s2 = sum_s2.exponent - EXP_W'(ROUND_SHIFT_MAX) - EXP_W'(cancel_shift_s2);
-    cancel_magnitude_s2 = {
-      cancel_normalized_s2[CANCEL_W-1] ? cancel_exponent_s2 : EXP_W'(0),
-      cancel_normalized_s2[CANCEL_W-2:0],
-      (FRAC_W - CANCEL_W + 1)'(0)
-    };
+    cancel_magnitude_s2 = cancel_magnitude(sum_s2.total[CANCEL_TOP:CANCEL_LOW], sum_s2.exponent);
 
     round_s2.nan = sum_s2.nan;
     round_s2.infinity = sum_s2.infinity || (round_path_s2 && overflow_s2);
