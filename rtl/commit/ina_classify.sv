@@ -6,22 +6,22 @@
 module ina_classify
   import ina_pkg::*;
 (
-  input  ina_flow_state_e               flow_state,
-  input  logic            [LOG2W_W-1:0] flow_log2_window,
-  input  logic            [ MASK_W-1:0] flow_mask,
-  input  ina_slot_entry_t               slot_entry,
-  input  logic            [  SEQ_W-1:0] seq,
-  input  logic            [ RANK_W-1:0] rank,
-  input  logic            [  SEQ_W-1:0] tag_diff,
-  input  logic            [  SEQ_W-1:0] start_diff,
-  input  logic                          rank_in_mask,
-  input  logic                          rank_in_bitmap,
-  output ina_class_e                    commit_class,
-  output logic                          slot_write,
-  output logic                          new_generation,
-  output ina_slot_entry_t               slot_next,
-  output logic            [COUNT_W-1:0] count,
-  output logic                          complete
+    input  ina_flow_state_e               flow_state,
+    input  logic            [LOG2W_W-1:0] flow_log2_window,
+    input  logic            [ MASK_W-1:0] flow_mask,
+    input  ina_slot_entry_t               slot_entry,
+    input  logic            [  SEQ_W-1:0] seq,
+    input  logic            [ RANK_W-1:0] rank,
+    input  logic            [  SEQ_W-1:0] tag_diff,
+    input  logic            [  SEQ_W-1:0] start_diff,
+    input  logic                          rank_in_mask,
+    input  logic                          rank_in_bitmap,
+    output ina_class_e                    commit_class,
+    output logic                          slot_write,
+    output logic                          new_generation,
+    output ina_slot_entry_t               slot_next,
+    output logic            [COUNT_W-1:0] count,
+    output logic                          complete
 );
 
   logic [ SEQ_W-1:0] window;

@@ -7,42 +7,42 @@
 module ina_commit
   import ina_pkg::*;
 #(
-  // These shadow the package sizes on purpose, so that the formal build can
-  // shrink the tables.
-  /* verilator lint_off VARHIDDEN */
-  parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS,
-  parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
-  /* verilator lint_on VARHIDDEN */
+    // These shadow the package sizes on purpose, so that the formal build can
+    // shrink the tables.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS,
+    parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
+    /* verilator lint_on VARHIDDEN */
 ) (
-  input  logic                                               clk,
-  input  logic                                               rst_n,
-  // Lanes
-  input  logic              [NUM_LANES-1:0]                  ingress_commit_req_valid,
-  input  ina_commit_req_t   [NUM_LANES-1:0]                  ingress_commit_req,
-  output logic              [NUM_LANES-1:0]                  commit_ingress_verdict_valid,
-  output ina_verdict_t      [NUM_LANES-1:0]                  commit_ingress_verdict,
-  input  ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_commit_entries,
-  // Re-sends
-  output logic                                               commit_egress_resend_valid,
-  output ina_send_desc_t                                     commit_egress_resend,
-  input  logic                                               egress_commit_resend_ready,
-  // Abort passes and sends of a flow in teardown
-  output logic                                               commit_sched_abort_valid,
-  output ina_abort_req_t                                     commit_sched_abort,
-  input  logic                                               sched_commit_abort_ready,
-  output logic              [   FLOW_W-1:0]                  commit_egress_flow_query,
-  input  logic                                               egress_commit_flow_busy,
-  // Control
-  input  logic                                               ctrl_commit_op_valid,
-  input  ina_op_req_t                                        ctrl_commit_op,
-  output logic                                               commit_ctrl_op_ready,
-  output logic                                               commit_ctrl_op_resp_valid,
-  output ina_op_resp_t                                       commit_ctrl_op_resp,
-  output logic                                               commit_ctrl_teardown_done_valid,
-  output logic              [   FLOW_W-1:0]                  commit_ctrl_teardown_done_flow,
-  output ina_flow_state_e   [NUM_FLOWS-1:0]                  commit_ctrl_flow_state,
-  output logic                                               commit_ctrl_drop_valid,
-  output ina_drop_e                                          commit_ctrl_drop
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // Lanes
+    input  logic              [NUM_LANES-1:0]                  ingress_commit_req_valid,
+    input  ina_commit_req_t   [NUM_LANES-1:0]                  ingress_commit_req,
+    output logic              [NUM_LANES-1:0]                  commit_ingress_verdict_valid,
+    output ina_verdict_t      [NUM_LANES-1:0]                  commit_ingress_verdict,
+    input  ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_commit_entries,
+    // Re-sends
+    output logic                                               commit_egress_resend_valid,
+    output ina_send_desc_t                                     commit_egress_resend,
+    input  logic                                               egress_commit_resend_ready,
+    // Abort passes and sends of a flow in teardown
+    output logic                                               commit_sched_abort_valid,
+    output ina_abort_req_t                                     commit_sched_abort,
+    input  logic                                               sched_commit_abort_ready,
+    output logic              [   FLOW_W-1:0]                  commit_egress_flow_query,
+    input  logic                                               egress_commit_flow_busy,
+    // Control
+    input  logic                                               ctrl_commit_op_valid,
+    input  ina_op_req_t                                        ctrl_commit_op,
+    output logic                                               commit_ctrl_op_ready,
+    output logic                                               commit_ctrl_op_resp_valid,
+    output ina_op_resp_t                                       commit_ctrl_op_resp,
+    output logic                                               commit_ctrl_teardown_done_valid,
+    output logic              [   FLOW_W-1:0]                  commit_ctrl_teardown_done_flow,
+    output ina_flow_state_e   [NUM_FLOWS-1:0]                  commit_ctrl_flow_state,
+    output logic                                               commit_ctrl_drop_valid,
+    output ina_drop_e                                          commit_ctrl_drop
 );
 
   localparam int unsigned RANGE_W = SLOT_W + 1;
@@ -302,22 +302,22 @@ module ina_commit
 
   // C3 classification
   ina_classify u_classify (
-    .flow_state      (flow_c3.state),
-    .flow_log2_window(flow_c3.log2_window),
-    .flow_mask       (flow_c3.mask),
-    .slot_entry      (slot_entry_c3),
-    .seq             (token_c3.req.seq),
-    .rank            (token_c3.req.rank),
-    .tag_diff        (tag_diff_c3),
-    .start_diff      (start_diff_c3),
-    .rank_in_mask    (rank_in_mask_c3),
-    .rank_in_bitmap  (rank_in_bitmap_c3),
-    .commit_class    (class_c3),
-    .slot_write      (class_write_c3),
-    .new_generation  (new_generation_c3),
-    .slot_next       (slot_next_c3),
-    .count           (count_c3),
-    .complete        (complete_c3)
+      .flow_state      (flow_c3.state),
+      .flow_log2_window(flow_c3.log2_window),
+      .flow_mask       (flow_c3.mask),
+      .slot_entry      (slot_entry_c3),
+      .seq             (token_c3.req.seq),
+      .rank            (token_c3.req.rank),
+      .tag_diff        (tag_diff_c3),
+      .start_diff      (start_diff_c3),
+      .rank_in_mask    (rank_in_mask_c3),
+      .rank_in_bitmap  (rank_in_bitmap_c3),
+      .commit_class    (class_c3),
+      .slot_write      (class_write_c3),
+      .new_generation  (new_generation_c3),
+      .slot_next       (slot_next_c3),
+      .count           (count_c3),
+      .complete        (complete_c3)
   );
 
   assign slot_write_c3 = valid_c3 && class_write_c3;
@@ -527,43 +527,43 @@ module ina_commit
   ina_flow_table #(
       .NUM_FLOWS(NUM_FLOWS)
   ) u_flow_table (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .setup_valid         (op_setup),
-    .setup_flow          (op_q.flow),
-    .setup_cfg           (op_q.cfg),
-    .drain_valid         (op_drain),
-    .drain_flow          (op_q.flow),
-    .release_valid       (release_valid),
-    .release_flow        (release_flow),
-    .commit_flow         (token_c1.req.flow),
-    .commit_state        (flow_state_c1),
-    .commit_cfg          (flow_cfg_c1),
-    .teardown_flow       (teardown_flow),
-    .teardown_base       (teardown_base),
-    .teardown_log2_window(teardown_log2_window),
-    .teardown_group_tag  (teardown_group_tag),
-    .flow_states         (flow_states)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .setup_valid         (op_setup),
+      .setup_flow          (op_q.flow),
+      .setup_cfg           (op_q.cfg),
+      .drain_valid         (op_drain),
+      .drain_flow          (op_q.flow),
+      .release_valid       (release_valid),
+      .release_flow        (release_flow),
+      .commit_flow         (token_c1.req.flow),
+      .commit_state        (flow_state_c1),
+      .commit_cfg          (flow_cfg_c1),
+      .teardown_flow       (teardown_flow),
+      .teardown_base       (teardown_base),
+      .teardown_log2_window(teardown_log2_window),
+      .teardown_group_tag  (teardown_group_tag),
+      .flow_states         (flow_states)
   );
 
   ina_slot_table #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_slot_table (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .commit_write_valid (slot_write_c3),
-    .commit_write_slot  (slot_c3),
-    .commit_write_entry (slot_next_c3),
-    .setup_base         (op_q.cfg.base),
-    .setup_log2_window  (op_q.cfg.log2_window),
-    .setup_overlap      (op_setup_overlap),
-    .setup_valid        (op_setup),
-    .release_valid      (release_valid),
-    .release_base       (release_base),
-    .release_log2_window(release_log2_window),
-    .commit_read_select (slot_select_c2),
-    .commit_read_entry  (slot_read_c2),
-    .slot_entries       (slot_entries)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .commit_write_valid (slot_write_c3),
+      .commit_write_slot  (slot_c3),
+      .commit_write_entry (slot_next_c3),
+      .setup_base         (op_q.cfg.base),
+      .setup_log2_window  (op_q.cfg.log2_window),
+      .setup_overlap      (op_setup_overlap),
+      .setup_valid        (op_setup),
+      .release_valid      (release_valid),
+      .release_base       (release_base),
+      .release_log2_window(release_log2_window),
+      .commit_read_select (slot_select_c2),
+      .commit_read_entry  (slot_read_c2),
+      .slot_entries       (slot_entries)
   );
 
   assign commit_ctrl_flow_state = flow_states;
@@ -579,28 +579,28 @@ module ina_commit
       .NUM_FLOWS(NUM_FLOWS),
       .NUM_SLOTS(NUM_SLOTS)
   ) u_teardown (
-    .clk                            (clk),
-    .rst_n                          (rst_n),
-    .flow_states                    (flow_states),
-    .teardown_flow                  (teardown_flow),
-    .teardown_base                  (teardown_base),
-    .teardown_log2_window           (teardown_log2_window),
-    .teardown_group_tag             (teardown_group_tag),
-    .ingress_commit_entries         (ingress_commit_entries),
-    .verdict_flow_busy              (verdict_flow_busy),
-    .slot_entries                   (slot_entries),
-    .commit_sched_abort_valid       (commit_sched_abort_valid),
-    .commit_sched_abort             (commit_sched_abort),
-    .sched_commit_abort_ready       (sched_commit_abort_ready),
-    .commit_egress_flow_query       (commit_egress_flow_query),
-    .egress_commit_flow_busy        (egress_commit_flow_busy),
-    .release_hold                   (op_check_q),
-    .release_valid                  (release_valid),
-    .release_flow                   (release_flow),
-    .release_base                   (release_base),
-    .release_log2_window            (release_log2_window),
-    .commit_ctrl_teardown_done_valid(commit_ctrl_teardown_done_valid),
-    .commit_ctrl_teardown_done_flow (commit_ctrl_teardown_done_flow)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .flow_states                    (flow_states),
+      .teardown_flow                  (teardown_flow),
+      .teardown_base                  (teardown_base),
+      .teardown_log2_window           (teardown_log2_window),
+      .teardown_group_tag             (teardown_group_tag),
+      .ingress_commit_entries         (ingress_commit_entries),
+      .verdict_flow_busy              (verdict_flow_busy),
+      .slot_entries                   (slot_entries),
+      .commit_sched_abort_valid       (commit_sched_abort_valid),
+      .commit_sched_abort             (commit_sched_abort),
+      .sched_commit_abort_ready       (sched_commit_abort_ready),
+      .commit_egress_flow_query       (commit_egress_flow_query),
+      .egress_commit_flow_busy        (egress_commit_flow_busy),
+      .release_hold                   (op_check_q),
+      .release_valid                  (release_valid),
+      .release_flow                   (release_flow),
+      .release_base                   (release_base),
+      .release_log2_window            (release_log2_window),
+      .commit_ctrl_teardown_done_valid(commit_ctrl_teardown_done_valid),
+      .commit_ctrl_teardown_done_flow (commit_ctrl_teardown_done_flow)
   );
 
 endmodule

@@ -4,33 +4,33 @@
 module ina_flow_table
   import ina_pkg::*;
 #(
-  // These shadow the package sizes on purpose, so that the formal build can
-  // shrink the tables.
-  /* verilator lint_off VARHIDDEN */
-  parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS
-  /* verilator lint_on VARHIDDEN */
+    // These shadow the package sizes on purpose, so that the formal build can
+    // shrink the tables.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS
+    /* verilator lint_on VARHIDDEN */
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  // Setup, teardown and release
-  input  logic                            setup_valid,
-  input  logic            [   FLOW_W-1:0] setup_flow,
-  input  ina_flow_cfg_t                   setup_cfg,
-  input  logic                            drain_valid,
-  input  logic            [   FLOW_W-1:0] drain_flow,
-  input  logic                            release_valid,
-  input  logic            [   FLOW_W-1:0] release_flow,
-  // Commit read
-  input  logic            [   FLOW_W-1:0] commit_flow,
-  output ina_flow_state_e                 commit_state,
-  output ina_flow_cfg_t                   commit_cfg,
-  // Teardown read
-  input  logic            [   FLOW_W-1:0] teardown_flow,
-  output logic            [   SLOT_W-1:0] teardown_base,
-  output logic            [  LOG2W_W-1:0] teardown_log2_window,
-  output logic            [   GTAG_W-1:0] teardown_group_tag,
-  // Every flow's state
-  output ina_flow_state_e [NUM_FLOWS-1:0] flow_states
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // Setup, teardown and release
+    input  logic                            setup_valid,
+    input  logic            [   FLOW_W-1:0] setup_flow,
+    input  ina_flow_cfg_t                   setup_cfg,
+    input  logic                            drain_valid,
+    input  logic            [   FLOW_W-1:0] drain_flow,
+    input  logic                            release_valid,
+    input  logic            [   FLOW_W-1:0] release_flow,
+    // Commit read
+    input  logic            [   FLOW_W-1:0] commit_flow,
+    output ina_flow_state_e                 commit_state,
+    output ina_flow_cfg_t                   commit_cfg,
+    // Teardown read
+    input  logic            [   FLOW_W-1:0] teardown_flow,
+    output logic            [   SLOT_W-1:0] teardown_base,
+    output logic            [  LOG2W_W-1:0] teardown_log2_window,
+    output logic            [   GTAG_W-1:0] teardown_group_tag,
+    // Every flow's state
+    output ina_flow_state_e [NUM_FLOWS-1:0] flow_states
 );
 
   localparam int unsigned FLOW_STATE_W = $bits(ina_flow_state_e);

@@ -6,32 +6,32 @@
 module ina_slot_table
   import ina_pkg::*;
 #(
-  // These shadow the package sizes on purpose, so that the formal build can
-  // shrink the tables.
-  /* verilator lint_off VARHIDDEN */
-  parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
-  /* verilator lint_on VARHIDDEN */
+    // These shadow the package sizes on purpose, so that the formal build can
+    // shrink the tables.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
+    /* verilator lint_on VARHIDDEN */
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  // Commit write
-  input  logic                            commit_write_valid,
-  input  logic            [   SLOT_W-1:0] commit_write_slot,
-  input  ina_slot_entry_t                 commit_write_entry,
-  // Setup range check and fill
-  input  logic            [   SLOT_W-1:0] setup_base,
-  input  logic            [  LOG2W_W-1:0] setup_log2_window,
-  output logic                            setup_overlap,
-  input  logic                            setup_valid,
-  // Teardown release
-  input  logic                            release_valid,
-  input  logic            [   SLOT_W-1:0] release_base,
-  input  logic            [  LOG2W_W-1:0] release_log2_window,
-  // Commit read
-  input  logic            [NUM_SLOTS-1:0] commit_read_select,
-  output ina_slot_entry_t                 commit_read_entry,
-  // Every slot's entry
-  output ina_slot_entry_t [NUM_SLOTS-1:0] slot_entries
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // Commit write
+    input  logic                            commit_write_valid,
+    input  logic            [   SLOT_W-1:0] commit_write_slot,
+    input  ina_slot_entry_t                 commit_write_entry,
+    // Setup range check and fill
+    input  logic            [   SLOT_W-1:0] setup_base,
+    input  logic            [  LOG2W_W-1:0] setup_log2_window,
+    output logic                            setup_overlap,
+    input  logic                            setup_valid,
+    // Teardown release
+    input  logic                            release_valid,
+    input  logic            [   SLOT_W-1:0] release_base,
+    input  logic            [  LOG2W_W-1:0] release_log2_window,
+    // Commit read
+    input  logic            [NUM_SLOTS-1:0] commit_read_select,
+    output ina_slot_entry_t                 commit_read_entry,
+    // Every slot's entry
+    output ina_slot_entry_t [NUM_SLOTS-1:0] slot_entries
 );
 
   localparam int unsigned RANGE_W = SLOT_W + 2;

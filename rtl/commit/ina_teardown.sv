@@ -6,41 +6,41 @@
 module ina_teardown
   import ina_pkg::*;
 #(
-  // These shadow the package sizes on purpose, so that the formal build can
-  // shrink the tables.
-  /* verilator lint_off VARHIDDEN */
-  parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS,
-  parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
-  /* verilator lint_on VARHIDDEN */
+    // These shadow the package sizes on purpose, so that the formal build can
+    // shrink the tables.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS,
+    parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
+    /* verilator lint_on VARHIDDEN */
 ) (
-  input  logic                                               clk,
-  input  logic                                               rst_n,
-  // Flow table
-  input  ina_flow_state_e   [NUM_FLOWS-1:0]                  flow_states,
-  output logic              [   FLOW_W-1:0]                  teardown_flow,
-  input  logic              [   SLOT_W-1:0]                  teardown_base,
-  input  logic              [  LOG2W_W-1:0]                  teardown_log2_window,
-  input  logic              [   GTAG_W-1:0]                  teardown_group_tag,
-  // Contributions still on their way
-  input  ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_commit_entries,
-  input  logic                                               verdict_flow_busy,
-  // Slot table
-  input  ina_slot_entry_t   [NUM_SLOTS-1:0]                  slot_entries,
-  // Abort passes
-  output logic                                               commit_sched_abort_valid,
-  output ina_abort_req_t                                     commit_sched_abort,
-  input  logic                                               sched_commit_abort_ready,
-  // Sends of the flow
-  output logic              [   FLOW_W-1:0]                  commit_egress_flow_query,
-  input  logic                                               egress_commit_flow_busy,
-  // Release of the flow and its range
-  input  logic                                               release_hold,
-  output logic                                               release_valid,
-  output logic              [   FLOW_W-1:0]                  release_flow,
-  output logic              [   SLOT_W-1:0]                  release_base,
-  output logic              [  LOG2W_W-1:0]                  release_log2_window,
-  output logic                                               commit_ctrl_teardown_done_valid,
-  output logic              [   FLOW_W-1:0]                  commit_ctrl_teardown_done_flow
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // Flow table
+    input  ina_flow_state_e   [NUM_FLOWS-1:0]                  flow_states,
+    output logic              [   FLOW_W-1:0]                  teardown_flow,
+    input  logic              [   SLOT_W-1:0]                  teardown_base,
+    input  logic              [  LOG2W_W-1:0]                  teardown_log2_window,
+    input  logic              [   GTAG_W-1:0]                  teardown_group_tag,
+    // Contributions still on their way
+    input  ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_commit_entries,
+    input  logic                                               verdict_flow_busy,
+    // Slot table
+    input  ina_slot_entry_t   [NUM_SLOTS-1:0]                  slot_entries,
+    // Abort passes
+    output logic                                               commit_sched_abort_valid,
+    output ina_abort_req_t                                     commit_sched_abort,
+    input  logic                                               sched_commit_abort_ready,
+    // Sends of the flow
+    output logic              [   FLOW_W-1:0]                  commit_egress_flow_query,
+    input  logic                                               egress_commit_flow_busy,
+    // Release of the flow and its range
+    input  logic                                               release_hold,
+    output logic                                               release_valid,
+    output logic              [   FLOW_W-1:0]                  release_flow,
+    output logic              [   SLOT_W-1:0]                  release_base,
+    output logic              [  LOG2W_W-1:0]                  release_log2_window,
+    output logic                                               commit_ctrl_teardown_done_valid,
+    output logic              [   FLOW_W-1:0]                  commit_ctrl_teardown_done_flow
 );
 
   typedef enum logic [2:0] {

@@ -67,7 +67,7 @@ package ina_pkg;
     logic [BEAT_W-41:0] reserved;
     logic [7:0]         rank;
     logic [SEQ_W-1:0]   seq;
-    logic [7:0]         flow;
+    logic [7:0] flow;
   } ina_header_t;
 
   // Flow configuration and state
@@ -128,9 +128,9 @@ package ina_pkg;
   // Ingress to commit, at tlast of a good frame
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
-    logic [FLOW_W-1:0]  flow;
-    logic [SEQ_W-1:0]   seq;
-    logic [RANK_W-1:0]  rank;
+    logic [FLOW_W-1:0] flow;
+    logic [SEQ_W-1:0] seq;
+    logic [RANK_W-1:0] rank;
   } ina_commit_req_t;
 
   // Commit to ingress, the verdict on one committed entry
@@ -147,34 +147,34 @@ package ina_pkg;
 
   // Ingress to scheduler, one per buffer entry
   typedef struct packed {
-    logic               waiting;
-    logic [STAMP_W-1:0] stamp;
-    logic [SLOT_W-1:0]  slot;
-    logic [FLOW_W-1:0]  flow;
+    logic                    waiting;
+    logic [STAMP_W-1:0]      stamp;
+    logic [SLOT_W-1:0]       slot;
+    logic [FLOW_W-1:0] flow;
   } ina_entry_status_t;
 
   // Ingress to scheduler, the oldest applied entry of a lane
   typedef struct packed {
-    logic               valid;
-    logic [ENTRY_W-1:0] entry;
-    logic [STAMP_W-1:0] stamp;
-    logic [SLOT_W-1:0]  slot;
-    logic [COUNT_W-1:0] count;
-    logic               complete;
-    logic [FLOW_W-1:0]  flow;
-    logic [SEQ_W-1:0]   seq;
-    logic [GTAG_W-1:0]  group_tag;
-    logic [MASK_W-1:0]  mask;
+    logic                    valid;
+    logic [ENTRY_W-1:0]      entry;
+    logic [STAMP_W-1:0]      stamp;
+    logic [SLOT_W-1:0]       slot;
+    logic [COUNT_W-1:0]      count;
+    logic                    complete;
+    logic [FLOW_W-1:0] flow;
+    logic [SEQ_W-1:0]        seq;
+    logic [GTAG_W-1:0]       group_tag;
+    logic [MASK_W-1:0]       mask;
   } ina_head_t;
 
   // Teardown to scheduler, an abort pass request
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [FLOW_W-1:0]  flow;
-    logic [SEQ_W-1:0]   seq;
+    logic [SLOT_W-1:0] slot;
+    logic [FLOW_W-1:0] flow;
+    logic [SEQ_W-1:0] seq;
     logic [COUNT_W-1:0] count;
-    logic [MASK_W-1:0]  bitmap;
-    logic [GTAG_W-1:0]  group_tag;
+    logic [MASK_W-1:0] bitmap;
+    logic [GTAG_W-1:0] group_tag;
   } ina_abort_req_t;
 
   // Scheduler to datapath
@@ -236,7 +236,7 @@ package ina_pkg;
   typedef struct packed {
     logic [MASK_W-1:0] bitmap;
     logic [SEQ_W-1:0]  seq;
-    logic [7:0]        flow;
+    logic [7:0] flow;
     ina_send_kind_e    kind;
     logic              first;
     logic              invalid;
@@ -269,15 +269,15 @@ package ina_pkg;
   } ina_op_status_e;
 
   typedef struct packed {
-    ina_op_e           op;
+    ina_op_e                 op;
     logic [FLOW_W-1:0] flow;
-    ina_flow_cfg_t     cfg;
+    ina_flow_cfg_t           cfg;
   } ina_op_req_t;
 
   typedef struct packed {
-    ina_op_e           op;
+    ina_op_e                 op;
     logic [FLOW_W-1:0] flow;
-    ina_op_status_e    status;
+    ina_op_status_e          status;
   } ina_op_resp_t;
 
   // Serial-number order of sequence numbers and stamps

@@ -15,39 +15,39 @@
 module ina_ctrl
   import ina_pkg::*;
 (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  // APB4 slave
-  input  logic                            psel,
-  input  logic                            penable,
-  input  logic                            pwrite,
-  input  logic            [         31:0] pwdata,
-  input  logic            [          3:0] pstrb,
-  // The protection type is ignored, and the low address bits select no byte
-  // because every register is a whole word.
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic            [         11:0] paddr,
-  input  logic            [          2:0] pprot,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic                            pready,
-  output logic            [         31:0] prdata,
-  output logic                            pslverr,
-  output logic                            irq,
-  // Flow ops
-  output logic                            ctrl_commit_op_valid,
-  output ina_op_req_t                     ctrl_commit_op,
-  input  logic                            commit_ctrl_op_ready,
-  input  logic                            commit_ctrl_op_resp_valid,
-  input  ina_op_resp_t                    commit_ctrl_op_resp,
-  input  logic                            commit_ctrl_teardown_done_valid,
-  input  logic            [   FLOW_W-1:0] commit_ctrl_teardown_done_flow,
-  input  ina_flow_state_e [NUM_FLOWS-1:0] commit_ctrl_flow_state,
-  // Counter events
-  input  logic            [NUM_LANES-1:0] ingress_ctrl_drop_valid,
-  input  ina_drop_e       [NUM_LANES-1:0] ingress_ctrl_drop,
-  input  logic                            commit_ctrl_drop_valid,
-  input  ina_drop_e                       commit_ctrl_drop,
-  input  ina_send_event_t                 egress_ctrl_event
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // APB4 slave
+    input  logic                            psel,
+    input  logic                            penable,
+    input  logic                            pwrite,
+    input  logic            [         31:0] pwdata,
+    input  logic            [          3:0] pstrb,
+    // The protection type is ignored, and the low address bits select no byte
+    // because every register is a whole word.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic            [         11:0] paddr,
+    input  logic            [          2:0] pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                            pready,
+    output logic            [         31:0] prdata,
+    output logic                            pslverr,
+    output logic                            irq,
+    // Flow ops
+    output logic                            ctrl_commit_op_valid,
+    output ina_op_req_t                     ctrl_commit_op,
+    input  logic                            commit_ctrl_op_ready,
+    input  logic                            commit_ctrl_op_resp_valid,
+    input  ina_op_resp_t                    commit_ctrl_op_resp,
+    input  logic                            commit_ctrl_teardown_done_valid,
+    input  logic            [   FLOW_W-1:0] commit_ctrl_teardown_done_flow,
+    input  ina_flow_state_e [NUM_FLOWS-1:0] commit_ctrl_flow_state,
+    // Counter events
+    input  logic            [NUM_LANES-1:0] ingress_ctrl_drop_valid,
+    input  ina_drop_e       [NUM_LANES-1:0] ingress_ctrl_drop,
+    input  logic                            commit_ctrl_drop_valid,
+    input  ina_drop_e                       commit_ctrl_drop,
+    input  ina_send_event_t                 egress_ctrl_event
 );
 
   localparam int unsigned ADDR_W = 12;
@@ -485,18 +485,18 @@ module ina_ctrl
       ? apb_set_bits_s1 : '0;
 
   ina_ctrl_counters #(
-    .NUM_COUNTERS(NUM_COUNTERS),
-    .COUNTER_W   (REG_W)
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .COUNTER_W   (REG_W)
   ) u_counters (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .ingress_ctrl_drop_valid(ingress_ctrl_drop_valid),
-    .ingress_ctrl_drop      (ingress_ctrl_drop),
-    .commit_ctrl_drop_valid (commit_ctrl_drop_valid),
-    .commit_ctrl_drop       (commit_ctrl_drop),
-    .egress_ctrl_event      (egress_ctrl_event),
-    .ctrl_counters_clear    (ctrl_counters_clear),
-    .counters_ctrl_value    (counters_ctrl_value)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ingress_ctrl_drop_valid(ingress_ctrl_drop_valid),
+      .ingress_ctrl_drop      (ingress_ctrl_drop),
+      .commit_ctrl_drop_valid (commit_ctrl_drop_valid),
+      .commit_ctrl_drop       (commit_ctrl_drop),
+      .egress_ctrl_event      (egress_ctrl_event),
+      .ctrl_counters_clear    (ctrl_counters_clear),
+      .counters_ctrl_value    (counters_ctrl_value)
   );
 
   // Outputs

@@ -7,18 +7,18 @@
 module ina_ctrl_counters
   import ina_pkg::*;
 #(
-  parameter int unsigned NUM_COUNTERS = 12,
-  parameter int unsigned COUNTER_W = 32
+    parameter int unsigned NUM_COUNTERS = 12,
+    parameter int unsigned COUNTER_W = 32
 ) (
-  input  logic                                              clk,
-  input  logic                                              rst_n,
-  input  logic            [   NUM_LANES-1:0]                ingress_ctrl_drop_valid,
-  input  ina_drop_e       [   NUM_LANES-1:0]                ingress_ctrl_drop,
-  input  logic                                              commit_ctrl_drop_valid,
-  input  ina_drop_e                                         commit_ctrl_drop,
-  input  ina_send_event_t                                   egress_ctrl_event,
-  input  logic            [NUM_COUNTERS-1:0]                ctrl_counters_clear,
-  output logic            [NUM_COUNTERS-1:0][COUNTER_W-1:0] counters_ctrl_value
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic            [   NUM_LANES-1:0]                ingress_ctrl_drop_valid,
+    input  ina_drop_e       [   NUM_LANES-1:0]                ingress_ctrl_drop,
+    input  logic                                              commit_ctrl_drop_valid,
+    input  ina_drop_e                                         commit_ctrl_drop,
+    input  ina_send_event_t                                   egress_ctrl_event,
+    input  logic            [NUM_COUNTERS-1:0]                ctrl_counters_clear,
+    output logic            [NUM_COUNTERS-1:0][COUNTER_W-1:0] counters_ctrl_value
 );
 
   // Counter order: drop reasons first, in the order of ina_drop_e
