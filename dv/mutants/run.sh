@@ -240,7 +240,8 @@ awk -F'\t' -v waivers="$waivers" '
   { count[$2]++ }
   END {
     passed = count["killed"] + count["equivalent"]
-    failed = count["survived"] + count["no-baseline"]
+    # A row that does not build or whose line is gone must leave the table
+    failed = count["survived"] + count["no-baseline"] + count["no-build"] + count["line-gone"]
     if (waivers > 2) { print "more than two waivers in the follow-ups"; failed++ }
     printf "%d killed, %d equivalent, %d waived, %d no build, %d line gone\n",
       count["killed"], count["equivalent"], count["waived"], count["no-build"], count["line-gone"]
