@@ -102,6 +102,74 @@ module tb;
     end
   end
 
+  // Control outputs low in reset and known once the block has left it
+  localparam int unsigned RELEASE_EDGES = 2;
+
+  int unsigned edges_after_release;
+  bit control_fault_seen;
+
+  function automatic void control_fault(string what);
+    ina_report::fail(what);
+    if (!control_fault_seen) $error("%s", what);
+    control_fault_seen = 1'b1;
+  endfunction
+
+  // The block leaves reset on the second edge that samples rst_n high, so
+  // the outputs sampled on that edge still show reset.
+  always @(posedge clk) begin
+    if (reset.rst_n !== 1'b1) edges_after_release = 0;
+    else if (edges_after_release <= RELEASE_EDGES) edges_after_release++;
+
+    if (edges_after_release <= RELEASE_EDGES) begin
+      if ({lane0.tready, lane1.tready, result.tvalid, control.pready, control.irq} !== '0)
+        control_fault($sformatf(
+                      {
+                        "in reset: s0_axis_tready %b s1_axis_tready %b m_axis_tvalid %b pready %b",
+                        " irq %b, all must be low"
+                      },
+                      lane0.tready,
+                      lane1.tready,
+                      result.tvalid,
+                      control.pready,
+                      control.irq
+                      ));
+    end else begin
+      if ($isunknown(
+              {
+                lane0.tready,
+                lane1.tready,
+                result.tvalid,
+                result.tlast,
+                control.pready,
+                control.pslverr,
+                control.irq
+              }
+          ))
+        control_fault($sformatf(
+                      {
+                        "unknown control output: s0_axis_tready %b s1_axis_tready %b",
+                        " m_axis_tvalid %b m_axis_tlast %b pready %b pslverr %b irq %b"
+                      },
+                      lane0.tready,
+                      lane1.tready,
+                      result.tvalid,
+                      result.tlast,
+                      control.pready,
+                      control.pslverr,
+                      control.irq
+                      ));
+      if (result.tvalid === 1'b1 && $isunknown({result.tdata, result.tuser, result.tdest}))
+        control_fault(
+            "unknown bits in m_axis_tdata, m_axis_tuser or m_axis_tdest with tvalid high");
+      // Read data counts in the access phase only, as in APB4
+      if (control.psel === 1'b1 && control.penable === 1'b1 && control.pready === 1'b1 &&
+          control.pwrite === 1'b0) begin
+        if ($isunknown(control.prdata))
+          control_fault($sformatf("unknown prdata %h in a read access phase", control.prdata));
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
