@@ -69,6 +69,46 @@ class ina_order_values extends ina_illcond_values;
   endfunction
 endclass
 
+// Lockstep workers that take turns by worker rather than by flow. Every ready
+// worker of every flow is equally likely to send next, so a flow's share of
+// the lanes grows with its group. The fault knobs of the base class are not
+// applied, because only fault-free lockstep traffic uses this choice.
+class ina_worker_turn_generator extends ina_worker_generator;
+  virtual function ina_frame next_frame(int lane);
+    int unsigned ready_total = 0;
+    int unsigned pick;
+    ina_flow_workers workers;
+    ina_frame frame;
+    int rank;
+
+    if (!running) return null;
+    foreach (flows[f]) ready_total += flows[f].ready.size();
+    if (ready_total == 0) return null;
+
+    // Walk the flows to the picked worker
+    pick = $urandom % ready_total;
+    foreach (flows[f]) begin
+      if (pick < flows[f].ready.size()) begin
+        workers = flows[f];
+        break;
+      end
+      pick -= flows[f].ready.size();
+    end
+    rank = workers.ready[pick];
+    workers.ready.delete(pick);
+
+    frame = new(workers.flow, workers.next_seq[rank], rank);
+    values.fill(frame, workers.settings);
+    frame.reserved = {7{$urandom}};
+    workers.sent[workers.key(rank, frame.seq)] = frame;
+    workers.sent_at[workers.key(rank, frame.seq)] = tb_cycle;
+    workers.advance(rank);
+    contributions++;
+    if (contributions == budget) foreach (flows[f]) if (!flows[f].bounded) flows[f].bound_here();
+    return frame;
+  endfunction
+endclass
+
 class ina_tests;
   ina_env env;
   int unsigned next_base;
@@ -289,10 +329,30 @@ class ina_tests;
   // Eight flows from 2 to 64 workers, both lanes busy all the time
   task lockstep();
     int unsigned groups[8];
+    int unsigned log2_windows[8];
     int unsigned budget;
     string shape;
+    string window_shape;
+    string pick;
     if (!$value$plusargs("contributions=%d", budget)) budget = 4000;
     if (!$value$plusargs("groups=%s", shape)) shape = "mixed";
+    if (!$value$plusargs("windows=%s", window_shape)) window_shape = "small";
+    if (!$value$plusargs("pick=%s", pick)) pick = "flows";
+    case (window_shape)
+      "small", "large": ;
+      default: begin
+        ina_report::fail($sformatf("unknown lockstep window shape %s", window_shape));
+        return;
+      end
+    endcase
+    case (pick)
+      "flows":   ;
+      "workers": use_worker_turns();
+      default: begin
+        ina_report::fail($sformatf("unknown lockstep pick %s", pick));
+        return;
+      end
+    endcase
     case (shape)
       "mixed": begin
         groups = '{2, 64, 0, 0, 0, 0, 0, 0};
@@ -308,8 +368,12 @@ class ina_tests;
       end
     endcase
     groups.shuffle();
+    if (window_shape == "large") draw_large_windows(log2_windows);
     foreach (groups[i]) begin
-      ina_flow_config settings = make_config(1 + $urandom % 4, groups[i], $urandom % 4 != 0);
+      ina_flow_config settings;
+      if (window_shape == "large")
+        settings = make_config(log2_windows[i], groups[i], $urandom % 4 != 0);
+      else settings = make_config(1 + $urandom % 4, groups[i], $urandom % 4 != 0);
       // One flow crosses the sequence wrap
       if (i == 0) settings.start = seq_t'(-(3 * settings.window()));
       add_flow(new_flow_number(), settings);
@@ -319,6 +383,36 @@ class ina_tests;
     check_lockstep(budget);
     env.registers.check_counters();
   endtask
+
+  // Windows of 64 and 32, and six of 2 to 16 in the 32 slots left over
+  function void draw_large_windows(output int unsigned log2_windows[8]);
+    int unsigned spare;
+    log2_windows[0] = MAX_LOG2_WINDOW;
+    log2_windows[1] = MAX_LOG2_WINDOW - 1;
+    spare = SLOTS - (1 << log2_windows[0]) - (1 << log2_windows[1]);
+    for (int i = 2; i < 8; i++) begin
+      // Leave the smallest window for every flow still to come
+      int unsigned room = spare - 2 * (7 - i);
+      int unsigned log2_largest = room >= 16 ? 4 : room >= 8 ? 3 : room >= 4 ? 2 : 1;
+      log2_windows[i] = 1 + $urandom % log2_largest;
+      spare -= 1 << log2_windows[i];
+    end
+    log2_windows.shuffle();
+  endfunction
+
+  // Swap in the generator that picks the next contribution by worker
+  function void use_worker_turns();
+    ina_worker_turn_generator turns = new();
+    ina_packet_listener kept[$];
+    foreach (env.scoreboard.listeners[i])
+    if (env.scoreboard.listeners[i] != env.generator.listener)
+      kept.push_back(env.scoreboard.listeners[i]);
+    env.scoreboard.listeners = kept;
+    env.scoreboard.listeners.push_back(turns.listener);
+    env.generator = turns;
+    env.lanes[0].source = turns;
+    env.lanes[1].source = turns;
+  endfunction
 
   // Counts and figures of a lockstep run
   function void check_lockstep(int unsigned budget);
