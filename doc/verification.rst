@@ -13,6 +13,17 @@ the register layer checks every counter against the model. The model and the
 tests were written from the interface specification alone. The bound checker
 modules of the RTL run in every test with their assertions on.
 
+The testbench top checks the control outputs on every rising edge of every
+test. While the block is in reset, which lasts up to and including the second
+edge that samples ``rst_n`` high, ``s0_axis_tready``, ``s1_axis_tready``,
+``m_axis_tvalid``, ``pready`` and ``irq`` must be low, as the interface
+specification states (section Clock and reset). From the third edge on, these
+five, ``m_axis_tlast`` and ``pslverr`` must be 0 or 1. ``m_axis_tdata``,
+``m_axis_tuser`` and ``m_axis_tdest`` must have no unknown bit while
+``tvalid`` is high, and ``prdata`` none in the access phase of a read. The
+specification gives no value for ``m_axis_tlast`` and ``pslverr`` in reset,
+so they are not checked there. A fault fails the test with ``$error``.
+
 Tests are named in ``dv/tests/top.list`` and run with a fixed seed each. The
 same testbench runs in the team's simulator (``make test``) and in Verilator,
 which measures coverage (``make coverage``).
@@ -35,8 +46,9 @@ listed in the next section.
    * - Lockstep allreduce at line rate on eight flows of 2 to 64 workers,
        no lane ``tready`` deassertion over 20,000 contributions
      - ``lockstep``, ``lockstep_two``, ``lockstep_pairs``,
-       ``lockstep_wide``, ``lockstep_ladder`` and their seeds (see Line rate
-       and latency)
+       ``lockstep_wide``, ``lockstep_ladder``, ``lockstep_large``,
+       ``lockstep_workers``, ``lockstep_ladder_large`` and their seeds (see
+       Line rate and latency)
      - ``flow_shape_cg.window_cp``, ``flow_shape_cg.group_cp``
    * - Latency from the completing ``tlast`` to the first result beat,
        unloaded and with both lanes saturated, and the two-worker burst
@@ -143,24 +155,26 @@ Line rate and latency
 ---------------------
 
 The ``lockstep`` test measures use cases 1 and 2 of the requirements in one
-run. It sets up eight flows, each with a window drawn from 2 to 16, so that
-the eight ranges always fit in the 128 slots. Three flows in four get a group
-mask of ranks 0 to *G* - 1, and the others *G* ranks drawn from all 64. One
-flow starts three windows before the sequence wrap at 2^24.
+run. It sets up eight flows. By default each has a window drawn from 2 to 16,
+so that the eight ranges always fit in the 128 slots. Three flows in four get
+a group mask of ranks 0 to *G* - 1, and the others *G* ranks drawn from all
+64. One flow starts three windows before the sequence wrap at 2^24.
 
-The workers are self-clocked. A worker sends seq + *W* only after it holds
-the result of seq. Whenever a lane driver
-has finished a frame, it takes the next contribution from a random flow that
-has a worker ready, and from a random ready worker of that flow, so the
-workers of every flow are spread at random over both lanes. Frames follow
-each other on a lane without idle cycles, and the result port's ``tready`` is
-held high for the whole run. The budget is the number of contributions handed
-to the lanes before the workers begin to stop. After that, the workers finish
-every sequence that one of them has started, so a run sends somewhat more
-than its budget. In that tail the workers that are ahead have stopped, and
-nearly every contribution still sent completes a slot. With two-worker groups
-this makes results faster than the result port can send them, which is the
-burst that the interface specification describes (section Latency).
+The workers are self-clocked. A worker sends seq + *W* only after it holds the
+result of seq. Whenever a lane driver has finished a frame, it takes the next
+contribution from a random flow that has a worker ready, and from a random
+ready worker of that flow, so the workers of every flow are spread at random
+over both lanes. With ``+pick=workers`` it takes a random ready worker of all
+the flows instead, so that a flow's share of the traffic grows with its group,
+as it does with real lockstep workers. Frames follow each other on a lane
+without idle cycles, and the result port's ``tready`` is held high for the
+whole run. The budget is the number of contributions handed to the lanes
+before the workers begin to stop. After that, the workers finish every
+sequence that one of them has started, so a run sends somewhat more than its
+budget. In that tail the workers that are ahead have stopped, and nearly every
+contribution still sent completes a slot. With two-worker groups this makes
+results faster than the result port can send them, which is the burst that the
+interface specification describes (section Latency).
 
 The ``+groups`` argument chooses the group sizes of the eight flows.
 
@@ -178,6 +192,11 @@ The ``+groups`` argument chooses the group sizes of the eight flows.
      - 64 in every flow
    * - ``ladder``
      - 2, 3, 4, 8, 16, 32, 48 and 64
+
+With ``+windows=large`` the windows are 64 and 32 for two of the flows and
+2 to 16 for the other six, drawn so that the eight ranges fit in the 128
+slots, and shuffled over the flows. Two windows of 64 would leave no slots for
+the others.
 
 The rows of ``dv/tests/top.list`` that run it are these.
 
@@ -208,6 +227,19 @@ The rows of ``dv/tests/top.list`` that run it are these.
    * - ``lockstep_ladder``, ``lockstep_ladder_2``, ``lockstep_ladder_3``
      - ``ladder``
      - 67, 68, 69
+     - 20,000
+   * - ``lockstep_large``, ``lockstep_large_2``, ``lockstep_large_3``
+     - ``mixed``, with ``+windows=large``
+     - 81, 82, 83
+     - 20,000
+   * - ``lockstep_workers``, ``lockstep_workers_2``, ``lockstep_workers_3``
+     - ``mixed``, with ``+pick=workers``
+     - 84, 85, 86
+     - 20,000
+   * - ``lockstep_ladder_large``, ``lockstep_ladder_large_2``,
+       ``lockstep_ladder_large_3``
+     - ``ladder``, with ``+windows=large`` and ``+pick=workers``
+     - 87, 88, 89
      - 20,000
 
 A run fails on any of the following.
@@ -250,10 +282,12 @@ packet on the port at that moment.
 Results
 ~~~~~~~
 
-The simulator's figures come from ``make test``. The Verilator figures were
-measured with ``dv/run_tests.sh``, the script behind ``make test``, in
-``SIM_MODE=verilator`` on the eleven rows above alone. Each run had one core
-of a shared machine. Latency is in cycles.
+The simulator's figures come from ``make test``, except those of the nine rows
+with ``+windows`` or ``+pick``, which were measured with ``dv/run_tests.sh``,
+the script behind ``make test``, on those rows alone. The Verilator figures
+were measured with ``dv/run_tests.sh`` in ``SIM_MODE=verilator`` on the first
+eleven rows alone, and the nine newer rows have not been run in Verilator.
+Each run had one core of a shared machine. Latency is in cycles.
 
 In the simulator:
 
@@ -358,6 +392,78 @@ In the simulator:
      - 62 and 56
      - 0 and 0
      - 18 s, pass
+   * - ``lockstep_large``
+     - 21,409
+     - 2,004
+     - 0 and 0
+     - 37, 39.6, 67
+     - 48 and 67
+     - 0 and 0
+     - 19 s, pass
+   * - ``lockstep_large_2``
+     - 21,462
+     - 2,727
+     - 0 and 0
+     - 37, 39.7, 72
+     - 55 and 72
+     - 0 and 0
+     - 21 s, pass
+   * - ``lockstep_large_3``
+     - 21,673
+     - 2,275
+     - 0 and 0
+     - 37, 39.6, 86
+     - 54 and 86
+     - 0 and 0
+     - 21 s, pass
+   * - ``lockstep_workers``
+     - 20,485
+     - 1,175
+     - 0 and 0
+     - 37, 39.2, 61
+     - 48 and 61
+     - 0 and 0
+     - 20 s, pass
+   * - ``lockstep_workers_2``
+     - 20,508
+     - 867
+     - 0 and 0
+     - 37, 39.6, 75
+     - 45 and 75
+     - 0 and 0
+     - 22 s, pass
+   * - ``lockstep_workers_3``
+     - 20,397
+     - 898
+     - 0 and 0
+     - 37, 39.2, 52
+     - 48 and 52
+     - 0 and 0
+     - 20 s, pass
+   * - ``lockstep_ladder_large``
+     - 20,206
+     - 1,041
+     - 0 and 0
+     - 37, 40.6, 131
+     - 59 and 131
+     - 0 and 1
+     - 18 s, fail
+   * - ``lockstep_ladder_large_2``
+     - 21,167
+     - 1,090
+     - 0 and 0
+     - 37, 39.3, 59
+     - 48 and 59
+     - 0 and 0
+     - 18 s, pass
+   * - ``lockstep_ladder_large_3``
+     - 21,636
+     - 846
+     - 0 and 0
+     - 37, 39.4, 87
+     - 45 and 87
+     - 0 and 0
+     - 21 s, pass
 
 In Verilator:
 
@@ -466,13 +572,15 @@ In Verilator:
 No row lowers lane ``tready`` in either simulator, and every result matches
 the model bit for bit. Every result whose completing contribution ended
 before the budget was reached left within 128 cycles, at most 117 cycles
-after its ``tlast``. The rows that fail are all ``pairs`` rows, and they fail
-on latency alone, in the tail after the budget: ``lockstep_pairs_2`` and
-``lockstep_pairs_3`` in the simulator, and ``lockstep_pairs`` and
+after its ``tlast``. The rows that fail, fail on latency alone, in the tail
+after the budget: ``lockstep_pairs_2``, ``lockstep_pairs_3`` and
+``lockstep_ladder_large`` in the simulator, and ``lockstep_pairs`` and
 ``lockstep_pairs_3`` in Verilator, whose random stream gives other traffic.
 There the results of the last slots queue behind each other at the result
-port, up to 193 cycles. The three ``pairs`` rows are listed as known
-failures.
+port, up to 193 cycles. In ``lockstep_ladder_large`` they are the last
+sequences of an eight-worker flow with a window of 64, and one result leaves
+131 cycles after its ``tlast``. The three ``pairs`` rows and
+``lockstep_ladder_large`` are listed as known failures.
 
 Cover points
 ------------
@@ -819,7 +927,9 @@ A flop of the egress's packet state left without reset made ``reset_x``
 report ``m_axis_tvalid`` unknown in cycle 4 after reset and made ``smoke``
 fail. An X forced onto the input of the ``irq`` output driver made
 ``reset_x`` report ``irq`` unknown in cycle 0. ``smoke`` still passed on that
-copy, because the top-level testbench does not check that ``irq`` is known.
+copy, because the top-level testbench did not check ``irq`` then. It now
+checks every control output in every test, but that has not been run on the
+netlist.
 
 Not run at gate level: the other tests of the list, the bound assertions,
 and any simulation of a routed netlist with its delays.
