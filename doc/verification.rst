@@ -749,6 +749,192 @@ completing contribution still waited in lane 0, which the commit checker's
 ``a_release_quiet`` assertion reports, and the testbench found the flow idle
 with its result of seq *s* + 2 not yet sent.
 
+Slot and window proofs
+----------------------
+
+The slot and window logic is proved with SymbiYosys on the commit unit
+(``ina_commit`` with its flow table, slot table, classifier and teardown
+walker) at two flows and four slots. Each job of ``formal/sby/`` binds its own
+harness module to the unit, and ``formal/sby/run_proofs.sh`` runs every job in
+``make formal`` at once, with a limit of 280 s per job. A job passes only when
+it ends in PASS, so a time-out, an error or an unreached cover fails the
+target.
+
+Each property is also written as concurrent SVA in the commit checker
+``ina_commit_chk`` (``rtl/commit/``). The checker is bound to the unit and
+listed in ``rtl/ina_sim.f``, so it runs in every top-level test of ``make
+test`` in the simulator and of ``make coverage`` in Verilator. The proof jobs
+do not read the checker, so its assertions are checked in simulation only.
+Where a part of a proof has no assertion in the checker, the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 29 14 9 13 26
+
+   * - Job
+     - What it proves
+     - Invariant
+     - Size
+     - Engine and mode
+     - SVA form in ``ina_commit_chk``
+   * - ``window``
+     - A held slot lies in the range of a flow that is set up, keeps its
+       generation and its bits until it is done or freed, and moves on only
+       to the generation W further on.
+     - No slot is reused before its window advances
+     - 2 flows, 4 slots
+     - Unbounded, k-induction at depth 6 with the lemmas assumed (yices)
+     - ``a_new_generation``, ``a_generation_tag``, ``a_generation_step``,
+       ``a_first_generation``, ``a_active_keeps_tag``, ``a_bits_kept``,
+       ``a_fresh_from_free``, ``a_change_by_commit``. That a held slot lies
+       in the range of a set-up flow has no assertion.
+   * - ``once``
+     - For any (flow, seq, rank) that the solver picks, at most one applied
+       verdict comes out while its slot holds that generation, and the rank's
+       bit stays set meanwhile.
+     - A contribution is applied at most once
+     - 2 flows, 4 slots
+     - Unbounded, k-induction at depth 7 with the lemmas assumed (yices)
+     - Only in its stepwise form: ``a_new_rank_clear`` (a contribution is
+       written only while its rank's bit is clear), ``a_write_keeps_bits``
+       and ``a_bits_kept``. The form over a picked contribution has no
+       assertion.
+   * - ``order``
+     - Verdicts leave one a cycle in commit order (lane 0 first in a tie),
+       each within five cycles of its request, and their stamps count the
+       applied ones.
+     - Ordering, nothing lost, progress within a bound
+     - 2 flows, 4 slots
+     - Unbounded, property-directed reachability (abc pdr), no lemmas
+     - ``a_one_verdict_lane``, ``a_verdict_requested``,
+       ``a_verdict_order``, ``a_verdict_latency``, ``a_stamp_sequence``.
+       The bound of six requests in flight has no assertion of its own.
+   * - ``complete``
+     - A slot is done exactly when its bitmap equals its flow's mask, an
+       active slot holds a proper subset of the mask, and a slot turns done
+       only with a complete verdict for it.
+     - A slot completes exactly when its bitmap equals the group mask
+     - 2 flows, 4 slots
+     - Unbounded, k-induction at depth 6 with the lemmas assumed (yices)
+     - ``a_done_iff_mask``, ``a_complete_done``, ``a_complete_applied``,
+       ``a_done_by_verdict``, ``a_count_matches_bitmap``. That a held
+       bitmap lies inside the owner's mask and that a verdict carries its
+       flow's mask have no assertion.
+   * - ``forward``
+     - Every verdict, drop reason, re-send and slot entry equals that of a
+       reference that classifies one commit at a time with no pipeline, so
+       the forward from C3 to C2 loses and repeats nothing.
+     - All three, and nothing lost or duplicated
+     - 2 flows, 4 slots
+     - Unbounded, k-induction at depth 6 with the lemmas assumed (bitwuzla)
+     - ``a_sees_table`` (every commit reads what the table holds after all
+       earlier commits), ``a_tag_diff``, ``a_rank_tests``,
+       ``a_write_by_class``, ``a_drop_per_verdict``, ``a_resend_ready``.
+       The one-at-a-time classifier has no assertion. In simulation the
+       reference model classifies every commit at the ports instead.
+   * - ``lemmas``
+     - The invariants that the other jobs assume hold: one op in flight,
+       the walker's registers match its draining flow, the ranges of two
+       busy flows never meet, a slot is free exactly when no busy flow owns
+       it, a held slot's bits lie in its mask and are counted, and every
+       request in flight holds its own lane entry.
+     - Exclusive ownership, and support for the jobs above
+     - 2 flows, 4 slots
+     - Unbounded, k-induction at depth 6 (yices)
+     - Partly: ``a_count_matches_bitmap``, ``a_flow_transition``,
+       ``a_verdict_requested``. The ownership lemmas (disjoint ranges, free
+       exactly when unowned) and the walker and op lemmas have no assertion.
+
+The ``window``, ``once``, ``complete`` and ``forward`` jobs take the lemmas as
+assumptions so that their inductions close at depth 6 or 7. That is sound
+only because the ``lemmas`` job proves the same lemmas under the same
+environment, which is why every job of ``make formal`` must pass. The other
+two jobs of ``make formal`` are described in `Counter rule proof`_ and
+`Mutant m13`_.
+
+Environment
+~~~~~~~~~~~
+
+The harness ``ina_formal_env`` starts each of these jobs in reset and
+constrains the unit's inputs to what its neighbours promise. Each promise is
+also an assertion of ``ina_commit_chk``, so the simulation checks that the
+real neighbours keep it:
+
+- A control op is held until it is taken (``a_ctrl_op_stable``).
+- No request arrives in the cycle after a tie, while lane 1's request is
+  held (``a_lane_spacing``).
+- No lane entry is committed again before its verdict
+  (``a_lane_entry_free``).
+
+Setups are limited to windows of 2 and 4, groups within ranks 0 to 2 and
+group tag 0. The flow, the full 24-bit sequence number, the rank and the entry
+of each request are left free, as are the lanes' entry status and the ready
+and busy answers of the scheduler and the egress. The harness also keeps a
+flow view, built from the op answers, of which flows are set up and with which
+configuration, and the property harnesses compare the tables with it. The
+ingress buffers, the scheduler, the datapath with its accumulator store and
+the egress are not in the proofs, and no payload value enters the commit
+unit.
+
+The ``cover`` job checks that the environment is not so tight that the
+proofs pass on nothing. Within 24 cycles of reset it must reach both flows
+set up, a window of 4, a group of three ranks, a tie, two applied verdicts in
+a row on one slot, a forward, a completion, the next generation of a done
+slot, a re-send, a sequence wrap inside a window, a drop for a rank outside
+the mask, and a finished teardown.
+
+The proofs leave out sizes above two flows and four slots, windows above 4
+and groups above three ranks, which only simulation reaches. Apart from the
+verdict bound of ``order``, they prove no progress. Whether a teardown
+finishes, a slot completes or a result leaves is checked by the tests, which
+also measure result latency. Summation order, the phase rotation and the
+values of results lie outside the commit unit and are checked only by the
+scoreboard against the reference model. The same holds for a bad frame that
+must leave no trace, which is an ingress property.
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make formal`` on an eight-core
+machine shared with layout runs. All nine jobs passed in 2 minutes 7 seconds
+of wall time. The ``cover`` job reached all twelve of its covers, the last
+(the finished teardown) at step 17.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Job
+     - Result
+     - Time
+   * - ``window``
+     - PASS
+     - 90 s
+   * - ``once``
+     - PASS
+     - 71 s
+   * - ``order``
+     - PASS
+     - 125 s
+   * - ``complete``
+     - PASS
+     - 33 s
+   * - ``forward``
+     - PASS
+     - 127 s
+   * - ``lemmas``
+     - PASS
+     - 40 s
+   * - ``cover``
+     - PASS
+     - 53 s
+   * - ``counters``
+     - PASS
+     - 8 s
+   * - ``m13``
+     - PASS
+     - 57 s
+
 Counter rule proof
 ------------------
 
