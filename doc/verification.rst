@@ -952,6 +952,193 @@ depth 4. The same rule is the ``a_counter_rule`` assertion of
 ran it on two copies of the unit, one without the saturation and one whose
 clear dropped the add of its cycle, and both failed.
 
+Mutant table
+------------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line
+faults of the RTL. Each row gives the unit, the class (control or datapath),
+the file and line, the old and the new text, the test that should catch it and
+the result. The faults exist only in scratch copies made by ``make mutants``,
+never in the design.
+
+Drawing the rows
+~~~~~~~~~~~~~~~~
+
+``dv/mutants/draw.sh`` draws the rows and appends them to the table. It lists
+the candidate lines of every file of the units, leaving out comments,
+declarations, port lists, instance connections, loop headers, lines with a
+trailing comment, the bound checkers, the package and the macro model. For
+each line it finds which of the operators below change it. Nearly every line
+is an assignment, so ``stuck`` is offered only where nothing else fits. The
+files of the datapath and fp units, the result store and the RAM wrapper
+count as datapath, and every other file as control.
+
+The script keeps the table half control, shares each class's new rows among
+the units by their number of candidate lines, and gives a unit with no row one
+from the largest share. It then draws the lines of each unit and class with
+``shuf``, and one operator for each line from those that fit, from a random
+stream seeded by the ``-s`` option (1 by default). The test column starts as a
+guess from the file, and each row's test was set by hand before the table was
+committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Operator
+     - Change, applied where it first fits on the line
+     - Rows in the table
+   * - ``invert``
+     - ``if (c)`` becomes ``if (!(c))``
+     - 6
+   * - ``and_or``
+     - ``&&`` becomes ``||``
+     - 2
+   * - ``or_and``
+     - ``||`` becomes ``&&``
+     - 2
+   * - ``eq_ne``
+     - ``==`` becomes ``!=``, and the reverse
+     - 1
+   * - ``relation``
+     - ``<``, ``>=`` and ``>`` become ``<=``, ``>`` and ``>=``
+     - 0
+   * - ``constant``
+     - A literal becomes the literal plus one (minus one at its top)
+     - 2
+   * - ``bit_index``
+     - ``x[k]`` becomes ``x[k-1]`` (``x[1]`` for k = 0)
+     - 2
+   * - ``stuck``
+     - The right-hand side of an assignment becomes ``'0`` (``'1`` where it
+       is already zero)
+     - 15
+   * - ``or_drop``
+     - ``a | b`` or ``a || b`` becomes ``a``
+     - 0
+
+The table does not record the seed of its draws. Run again with seed 1 on the
+sources of the first draw, the script gives that draw's rows m01 to m16, apart
+from the test column, but not its rows m17 to m30, which lie in the datapath
+and fp units.
+
+The first draw (m01 to m30) was committed with every result ``not run``.
+Six rows have left the table since, because their lines were gone or their
+mutants did not build, and later draws appended their replacements. Rows m02,
+m16, m24 and m25 were replaced by m31 to m34, and m08 and m09, whose lines
+went into the shared queue, by m35 and m36. When code of the fp32 cores moved
+into their shared front end and package, rows m23, m26, m29 and m34 were moved
+to the file where the same line now stands, with their old and new text
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Control
+     - Datapath
+     - Rows
+   * - commit
+     - 7
+     - 0
+     - 7
+   * - ctrl
+     - 3
+     - 0
+     - 3
+   * - egress
+     - 2
+     - 1
+     - 3
+   * - ingress
+     - 1
+     - 0
+     - 1
+   * - sched
+     - 1
+     - 0
+     - 1
+   * - common
+     - 1
+     - 0
+     - 1
+   * - datapath
+     - 0
+     - 7
+     - 7
+   * - fp
+     - 0
+     - 7
+     - 7
+   * - all units
+     - 15
+     - 15
+     - 30
+
+Running a mutant
+~~~~~~~~~~~~~~~~
+
+``make mutants`` runs ``dv/mutants/run.sh``, four rows at a time. For each
+row the script copies ``rtl/`` and ``dv/`` to ``build/mutants/``, finds the
+old text on its line, or on exactly one other line of the file when the code
+has moved, and puts the new text in its place in the copy. A copy that does
+not elaborate is reported as not building, and a row whose old text is not
+found as line gone. The row's test then runs in the simulator on the copy,
+with its seed from ``dv/tests/top.list`` (``fp32`` is the unit testbench of
+the fp32 cores), under a limit of 60 s.
+
+The mutant is killed when its test fails, either by its exit status or by a
+summary line with failures, which includes the testbench's watchdog. A
+time-out or a run without a summary line is not a kill. Every test that the
+table or the follow-ups name also runs on an unmutated copy, and a kill by a
+test that fails on the design counts as a failure of the target.
+
+A mutant that survives its test is looked up in the follow-up table
+(``dv/mutants/followup.tsv``), whose rows are tried in order: a further test,
+a proof of equivalence, or a waiver with its reason. A proof is either eqy on
+the copy against the design, or a miter job of ``formal/sby/`` that starts
+both from reset (see `Mutant m13`_). The target fails on any survivor, on a
+test that fails on the design and on more than two waivers. ``run.sh -u``
+writes the results into the table, and a kill by a follow-up test names that
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 30 36
+
+   * - Mutant
+     - Test of the row
+     - Follow-up
+     - Result
+   * - m06
+     - ``drops``
+     - Test ``smoke``
+     - Killed by ``smoke``
+   * - m11
+     - ``smoke``
+     - Test ``drops``
+     - Killed by ``drops``
+   * - m13
+     - ``smoke``
+     - Miter proof ``formal/sby/m13.sby``
+     - Equivalent
+   * - m32
+     - ``teardown_resend``
+     - Test ``teardown``
+     - Killed by ``teardown``
+
+Results
+~~~~~~~
+
+The result column of the table holds the committed results of ``make
+mutants``. It gives 29 mutants killed and one proved equivalent (m13), with
+none waived and none surviving. Of the 29, 26 were killed by the test of
+their own row and three by a follow-up test. ``make mutants`` was not run
+again on the current RTL for these figures. In the current RTL the old text
+of 14 rows stands on another line than the table gives, where the script
+finds it by its text.
+
 Mutant m13
 ----------
 
