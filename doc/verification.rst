@@ -760,23 +760,32 @@ harness module to the unit, and ``formal/sby/run_proofs.sh`` runs every job in
 it ends in PASS, so a time-out, an error or an unreached cover fails the
 target.
 
-Each property is also written as concurrent SVA in the commit checker
-``ina_commit_chk`` (``rtl/commit/``). The checker is bound to the unit and
-listed in ``rtl/ina_sim.f``, so it runs in every top-level test of ``make
-test`` in the simulator and of ``make coverage`` in Verilator. The proof jobs
-do not read the checker, so its assertions are checked in simulation only.
-Where a part of a proof has no assertion in the checker, the table says so.
+Each property is also written as concurrent SVA, in two checkers bound to the
+unit and listed in ``rtl/ina_sim.f``, so they run in every top-level test of
+``make test`` in the simulator and of ``make coverage`` in Verilator. The
+commit checker ``ina_commit_chk`` holds the stepwise forms, which look at one
+commit or one slot write at a time. The state checker ``ina_commit_state_chk``
+(``rtl/commit/``) holds the proofs' own forms at full size, 64 flows and 128
+slots with every window from 2 to 64. It builds the same flow view as the
+harness from the answers of the control port, keeps a record of the requests
+by lane and entry, and keeps a one-at-a-time reference of the slot table like
+the ``forward`` harness. The proof jobs read neither checker, so these
+assertions are checked in simulation only. The last column of the table names
+the assertions of both checkers and says where they differ from the proof. To
+see that each assertion of the state checker can fail, we broke the RTL line
+that it protects in a copy of the design, ran one test row on the copy and saw
+the assertion fire.
 
 .. list-table::
    :header-rows: 1
-   :widths: 9 29 14 9 13 26
+   :widths: 9 27 13 8 12 31
 
    * - Job
      - What it proves
      - Invariant
      - Size
      - Engine and mode
-     - SVA form in ``ina_commit_chk``
+     - SVA form in the checkers
    * - ``window``
      - A held slot lies in the range of a flow that is set up, keeps its
        generation and its bits until it is done or freed, and moves on only
@@ -784,10 +793,11 @@ Where a part of a proof has no assertion in the checker, the table says so.
      - No slot is reused before its window advances
      - 2 flows, 4 slots
      - Unbounded, k-induction at depth 6 with the lemmas assumed (yices)
-     - ``a_new_generation``, ``a_generation_tag``, ``a_generation_step``,
-       ``a_first_generation``, ``a_active_keeps_tag``, ``a_bits_kept``,
-       ``a_fresh_from_free``, ``a_change_by_commit``. That a held slot lies
-       in the range of a set-up flow has no assertion.
+     - ``a_held_owned`` (the range test, as proved). The generation rules
+       in their stepwise form: ``a_new_generation``, ``a_generation_tag``,
+       ``a_generation_step``, ``a_first_generation``,
+       ``a_active_keeps_tag``, ``a_bits_kept``, ``a_fresh_from_free``,
+       ``a_change_by_commit``.
    * - ``once``
      - For any (flow, seq, rank) that the solver picks, at most one applied
        verdict comes out while its slot holds that generation, and the rank's
@@ -795,10 +805,15 @@ Where a part of a proof has no assertion in the checker, the table says so.
      - A contribution is applied at most once
      - 2 flows, 4 slots
      - Unbounded, k-induction at depth 7 with the lemmas assumed (yices)
-     - Only in its stepwise form: ``a_new_rank_clear`` (a contribution is
-       written only while its rank's bit is clear), ``a_write_keeps_bits``
-       and ``a_bits_kept``. The form over a picked contribution has no
-       assertion.
+     - ``a_applied_once`` and ``a_applied_rank_kept``. Instead of one
+       picked contribution, every slot keeps a shadow of the ranks applied
+       to its current generation, so every (flow, seq, rank) is checked. The
+       shadow follows the latest (flow, seq) applied to the slot. A
+       generation that a faulty table kept while another seq was applied to
+       its slot would drop out of the shadow, but such a table also
+       disagrees with the reference of the ``forward`` row. Stepwise forms:
+       ``a_new_rank_clear``,
+       ``a_write_keeps_bits``, ``a_bits_kept``.
    * - ``order``
      - Verdicts leave one a cycle in commit order (lane 0 first in a tie),
        each within five cycles of its request, and their stamps count the
@@ -807,8 +822,9 @@ Where a part of a proof has no assertion in the checker, the table says so.
      - 2 flows, 4 slots
      - Unbounded, property-directed reachability (abc pdr), no lemmas
      - ``a_one_verdict_lane``, ``a_verdict_requested``,
-       ``a_verdict_order``, ``a_verdict_latency``, ``a_stamp_sequence``.
-       The bound of six requests in flight has no assertion of its own.
+       ``a_verdict_order``, ``a_verdict_latency``, ``a_stamp_sequence``,
+       and ``a_in_flight_bound`` for the bound of six requests between
+       request and verdict.
    * - ``complete``
      - A slot is done exactly when its bitmap equals its flow's mask, an
        active slot holds a proper subset of the mask, and a slot turns done
@@ -816,10 +832,10 @@ Where a part of a proof has no assertion in the checker, the table says so.
      - A slot completes exactly when its bitmap equals the group mask
      - 2 flows, 4 slots
      - Unbounded, k-induction at depth 6 with the lemmas assumed (yices)
-     - ``a_done_iff_mask``, ``a_complete_done``, ``a_complete_applied``,
-       ``a_done_by_verdict``, ``a_count_matches_bitmap``. That a held
-       bitmap lies inside the owner's mask and that a verdict carries its
-       flow's mask have no assertion.
+     - ``a_done_full_mask``, ``a_active_in_mask``, ``a_verdict_mask``,
+       ``a_verdict_complete_mask`` (masks from the flow view, as proved),
+       ``a_complete_done``, ``a_complete_applied``, ``a_done_by_verdict``,
+       ``a_done_iff_mask``, ``a_count_matches_bitmap``.
    * - ``forward``
      - Every verdict, drop reason, re-send and slot entry equals that of a
        reference that classifies one commit at a time with no pipeline, so
@@ -827,11 +843,12 @@ Where a part of a proof has no assertion in the checker, the table says so.
      - All three, and nothing lost or duplicated
      - 2 flows, 4 slots
      - Unbounded, k-induction at depth 6 with the lemmas assumed (bitwuzla)
-     - ``a_sees_table`` (every commit reads what the table holds after all
-       earlier commits), ``a_tag_diff``, ``a_rank_tests``,
-       ``a_write_by_class``, ``a_drop_per_verdict``, ``a_resend_ready``.
-       The one-at-a-time classifier has no assertion. In simulation the
-       reference model classifies every commit at the ports instead.
+     - ``a_reference_applied``, ``a_reference_verdict``,
+       ``a_reference_resend``, ``a_reference_drop``, ``a_reference_state``,
+       ``a_reference_entry``, against the same reference at full size. A
+       verdict-less drop or re-send fails ``a_drop_per_verdict`` and
+       ``a_resend_ready``. Stepwise forms: ``a_sees_table``, ``a_tag_diff``,
+       ``a_rank_tests``, ``a_write_by_class``.
    * - ``lemmas``
      - The invariants that the other jobs assume hold: one op in flight,
        the walker's registers match its draining flow, the ranges of two
@@ -841,9 +858,17 @@ Where a part of a proof has no assertion in the checker, the table says so.
      - Exclusive ownership, and support for the jobs above
      - 2 flows, 4 slots
      - Unbounded, k-induction at depth 6 (yices)
-     - Partly: ``a_count_matches_bitmap``, ``a_flow_transition``,
-       ``a_verdict_requested``. The ownership lemmas (disjoint ranges, free
-       exactly when unowned) and the walker and op lemmas have no assertion.
+     - Ops: ``a_op_accepted``, ``a_op_one_step``, ``a_op_answer``,
+       ``a_op_status_kept``. Walker: ``a_walk_flow_draining``,
+       ``a_walk_registers``, ``a_walk_pipe_clear``. Flows:
+       ``a_flow_config_legal``, ``a_view_active``, ``a_view_owned``,
+       ``a_view_config``, ``a_ranges_disjoint``. Slots:
+       ``a_free_unowned``, ``a_empty_unless_held``, ``a_held_entry``,
+       ``a_count_matches_bitmap``. Pipeline: ``a_stage_pending``,
+       ``a_stage_unique``. A legal configuration is the interface's (windows
+       of 2 to 64, a nonzero mask, a range inside the table), not the
+       harness's narrower setups, and ``a_op_accepted`` leaves out the
+       harness's limit on the op's configuration for the same reason.
 
 The ``window``, ``once``, ``complete`` and ``forward`` jobs take the lemmas as
 assumptions so that their inductions close at depth 6 or 7. That is sound
