@@ -101,7 +101,9 @@ Units
 
 Each unit has a bound checker module (``ina_<unit>_chk``) in its folder with
 the concurrent assertions on its handshakes and invariants. The shift queue,
-the result queue and the two fp32 cores have checkers of their own.
+the result queue and the two fp32 cores have checkers of their own. The commit
+unit has a second checker, ``ina_commit_state_chk``, with the properties of the
+slot and window proofs at full size.
 
 Life of a contribution
 ----------------------
