@@ -22,9 +22,12 @@ rm -f "$build"/data/*.dat "$build"/logs/*.log "$build"/logs/*.rc
 cp "$list" "$build/tests.list"
 list=$build/tests.list
 
-# Build once with coverage
+# Build once with coverage. Cold code (coverage setup, constructors) is left
+# unoptimized and long functions are split, because at -O2 the C++ compile of
+# the coverage setup alone took over half an hour.
 if ! verilator --binary --timing --assert -Wno-fatal -O2 -j 0 \
-    -CFLAGS "-O2 -ffp-contract=off" --coverage-line --coverage-user \
+    --output-split-cfuncs 5000 -CFLAGS -ffp-contract=off \
+    -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 --coverage-line --coverage-user \
     --top-module tb -Mdir "$build/obj" -o tb \
     -f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c >"$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
