@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs every test of a list and prints one summary line.
-# Usage: run_tests.sh LIST BUILD_DIR
+# Usage: [TEST_JOBS=N] run_tests.sh LIST BUILD_DIR
 # SIM_MODE=sim runs each test in the simulator given by SIM_CMD, SIM_TOP and
 # SIM_SEED; SIM_MODE=verilator builds the testbench once and runs the binary.
 # @BUILD@ in a test's arguments stands for BUILD_DIR.
@@ -9,11 +9,15 @@ list=$1
 build=$2
 mkdir -p "$build"
 mode=${SIM_MODE:-sim}
+jobs=${TEST_JOBS:-$(nproc)}
 files="-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c"
 
+# Only the model's hot code is optimized, because the C++ compile of the cold
+# code at -O2 takes many times longer than all the runs that it would speed up.
 if [ "$mode" = verilator ]; then
   if ! verilator --binary --timing --assert -Wno-fatal -O2 -j 0 \
-      -CFLAGS "-O2 -ffp-contract=off" \
+      --output-split-cfuncs 5000 -CFLAGS -ffp-contract=off \
+      -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
       --top-module tb -Mdir "$build/obj" -o tb $files >"$build/build.log" 2>&1; then
     tail -40 "$build/build.log"
     echo "0 passed, 1 failed"
@@ -21,12 +25,9 @@ if [ "$mode" = verilator ]; then
   fi
 fi
 
-known_list=${KNOWN_LIST:-dv/tests/known_failing.list}
-pass=0
-fail=0
-known=0
-while read -r name args; do
-  case "$name" in ''|'#'*) continue ;; esac
+# One test, with its own log, exit code and run time
+run_one() {
+  local name=$1 args=$2 seed log start
   args=${args//@BUILD@/$build}
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
   log="$build/$name.log"
@@ -36,10 +37,32 @@ while read -r name args; do
   else
     $SIM_CMD $files $SIM_TOP tb $SIM_SEED "${seed:-1}" $args >"$log" 2>&1
   fi
-  rc=$?
-  secs=$(( $(date +%s) - start ))
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
-  if [ $rc -eq 0 ] && [ -n "$summary" ] && grep -qE '^[0-9]+ passed, 0 failed' <<<"$summary"; then
+  echo $? >"$build/$name.rc"
+  echo $(($(date +%s) - start)) >"$build/$name.seconds"
+}
+
+# Tests are independent, so they run several at a time
+while read -r name args; do
+  case "$name" in '' | '#'*) continue ;; esac
+  rm -f "$build/$name.rc" "$build/$name.seconds"
+  while [ "$(jobs -pr | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$name" "$args" &
+done <"$list"
+wait
+
+known_list=${KNOWN_LIST:-dv/tests/known_failing.list}
+pass=0
+fail=0
+known=0
+while read -r name args; do
+  case "$name" in ''|'#'*) continue ;; esac
+  log="$build/$name.log"
+  rc=$(cat "$build/$name.rc" 2>/dev/null || echo missing)
+  secs=$(cat "$build/$name.seconds" 2>/dev/null || echo '?')
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -1)
+  if [ "$rc" = 0 ] && [ -n "$summary" ] && grep -qE '^[0-9]+ passed, 0 failed' <<<"$summary"; then
     pass=$((pass + 1))
     echo "PASS $name (${secs}s) $summary"
   elif [ -f "$known_list" ] && grep -qx "$name" "$known_list"; then
@@ -48,7 +71,7 @@ while read -r name args; do
   else
     fail=$((fail + 1))
     echo "FAIL $name (${secs}s, exit $rc) ${summary:-no summary line}"
-    grep -iE 'error|fatal|mismatch|assert' "$log" | head -5
+    grep -iE 'error|fatal|mismatch|assert' "$log" 2>/dev/null | head -5
   fi
 done <"$list"
 [ $known -eq 0 ] || echo "$known known failures, listed in the known issues"
