@@ -88,9 +88,12 @@ make lint elab test formal mutants coverage
 checkers. `make elab` reads the whole design in synthesis and refuses latches,
 combinational loops, undriven and multiply driven nets. `make test` runs the
 unit testbench of the fp32 cores and every top-level test of
-`dv/tests/top.list` in the simulator, then checks the ill-conditioned test's
+`dv/tests/top.list` in the simulator, as many at a time as there are cores
+(`TEST_JOBS` sets another number), then checks the ill-conditioned test's
 results against exact rational sums. `make test SIM_MODE=verilator` runs the
-same tests in Verilator, whose build of the testbench takes 7 to 12 minutes.
+same tests in Verilator. Its build of the testbench took 6 minutes, and that
+of `make coverage` 7 minutes, with four compile jobs on a loaded 8-core
+machine.
 `make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
 `make coverage` runs the whole list in Verilator and measures line, branch and
 cover-point coverage. Outside CI, `make model` runs the Murphi protocol
