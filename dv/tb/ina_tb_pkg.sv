@@ -14,6 +14,9 @@
 
 package ina_tb_pkg;
 
+  // The mixed tests are dispatched from the base suite but extend the loss suite
+  typedef class ina_mix_tests;
+
   `include "ina_tb_base.sv"
   `include "ina_tb_txn.sv"
   `include "ina_tb_scoreboard.sv"
@@ -33,6 +36,7 @@ package ina_tb_pkg;
   `include "ina_tb_tests_directed.sv"
   `include "ina_tb_tests_ctrl.sv"
   `include "ina_tb_tests_loss.sv"
+  `include "ina_tb_tests_mix.sv"
   `include "ina_tb_tests_cover.sv"
   `include "ina_tb_tests_models.sv"
   `include "ina_tb_tests_control.sv"
