@@ -11,13 +11,18 @@ class ina_mix_probe extends ina_commit_listener;
   longint unsigned same_slot_pairs;
   longint unsigned same_slot_applied;
   longint unsigned bad_would_complete;
+  longint unsigned malformed_would_complete;
   longint unsigned wrapped_applied;
   longint unsigned retransmits;
 
-  // Keyed by {flow, seq, rank}
+  // Keyed by {flow, seq, rank}: old-job packets after the flow was set up
+  // again, and while it drained
   int unsigned late_keys[bit [39:0]];
   longint unsigned late_sent;
   longint unsigned late_seen;
+  int unsigned drain_keys[bit [39:0]];
+  longint unsigned drain_sent;
+  longint unsigned drain_seen;
 
   function new(ina_model model);
     this.model = model;
@@ -38,8 +43,10 @@ class ina_mix_probe extends ina_commit_listener;
     end
     if (outcome == OUTCOME_RETRANSMIT) retransmits++;
     if (outcome == OUTCOME_BAD && would_complete(frame)) bad_would_complete++;
+    if (outcome == OUTCOME_MALFORMED && would_complete(frame)) malformed_would_complete++;
     if (applied && wrapped(frame)) wrapped_applied++;
     if (late_keys.exists(entry)) late_commit(frame, outcome, entry);
+    else if (drain_keys.exists(entry)) drain_commit(frame, outcome, entry);
 
     // Lane 0 commits first, so a pair is complete when lane 1 ends in the same cycle
     if (frame.lane == 0) begin
@@ -54,12 +61,13 @@ class ina_mix_probe extends ina_commit_listener;
     end
   endfunction
 
-  // The model state is left untouched by a bad frame, so it still shows the slot it missed
+  // The model state is left untouched by a dropped frame, so it still shows
+  // the slot that the frame missed
   function bit would_complete(ina_frame frame);
     ina_flow_config settings;
     ina_slot slot;
     rank_mask_t with_rank;
-    if (frame.flow >= FLOWS || frame.rank >= RANKS || frame.beats != FRAME_BEATS) return 0;
+    if (frame.flow >= FLOWS || frame.rank >= RANKS) return 0;
     if (model.flow_state[frame.flow] != FLOW_ACTIVE) return 0;
     settings = model.flow_config[frame.flow];
     if (!settings.mask[frame.rank]) return 0;
@@ -94,12 +102,25 @@ class ina_mix_probe extends ina_commit_listener;
                       ));
   endfunction
 
+  function void drain_commit(ina_frame frame, outcome_e outcome, bit [39:0] entry);
+    drain_seen++;
+    drain_keys[entry]--;
+    if (drain_keys[entry] == 0) drain_keys.delete(entry);
+    ina_report::check(outcome == OUTCOME_INACTIVE, $sformatf(
+                      "packet of a draining flow, %s, classified %s instead of inactive",
+                      frame.describe(),
+                      outcome.name()
+                      ));
+  endfunction
+
   function void forget();
     lane0_frame = null;
     last_end.delete();
     commits_of.delete();
     late_keys.delete();
     late_sent = late_seen;
+    drain_keys.delete();
+    drain_sent = drain_seen;
   endfunction
 endclass
 
@@ -162,6 +183,8 @@ class ina_mix_tests extends ina_loss_tests;
   int last_flow;
   int unsigned last_status;
   int draining[$];
+  bit spare_used;
+  int unsigned swaps;
   longint unsigned drain_started[int];
   ina_flow_workers old_jobs[int];
 
@@ -269,15 +292,15 @@ class ina_mix_tests extends ina_loss_tests;
 
   task mix_reset();
     int unsigned rounds;
-    int kinds[$] = '{0, 1, 2};
-    if (!$value$plusargs("resets=%d", rounds)) rounds = 2;
+    int kinds[$] = '{0, 1, 2, 3};
+    if (!$value$plusargs("resets=%d", rounds)) rounds = 3;
     kinds.shuffle();
     for (int round = 0; round < int'(rounds); round++) begin
       setup_phase_flows();
       start_background();
       wait_phase($sformatf("traffic before reset %0d", round), budget / 4 + $urandom % (budget / 4),
                  0);
-      reset_in_traffic(kinds[round%3], round);
+      reset_in_traffic(kinds[round%4], round);
     end
     setup_phase_flows();
     start_background();
@@ -290,6 +313,7 @@ class ina_mix_tests extends ina_loss_tests;
   // random, half of them starting a few windows before the sequence wrap
   task setup_phase_flows();
     int unsigned base = 0;
+    spare_used = 0;
     int unsigned limit = SLOTS - FREE_SLOTS;
     for (int i = 0; i < int'(PHASE_FLOWS); i++) begin
       int unsigned left = PHASE_FLOWS - 1 - i;
@@ -504,8 +528,9 @@ class ina_mix_tests extends ina_loss_tests;
     return 0;
   endfunction
 
-  // The contribution that completes a slot, with a bad copy before it, after
-  // it, or alone so that the worker sends it again on its timer
+  // The contribution that completes a slot, with a bad or malformed copy
+  // before it, after it, or alone so that the worker sends it again on its
+  // timer
   function bit pair_bad_completion(output ina_frame first, output ina_frame second);
     int flows[$];
     shuffled_flows(flows);
@@ -517,8 +542,12 @@ class ina_mix_tests extends ina_loss_tests;
         int rank = workers.ready[i];
         if (!completes(workers.flow, workers.next_seq[rank], rank)) continue;
         frame = take(workers, i);
-        bad = frame.copy();
-        bad.bad = 1;
+        bad   = frame.copy();
+        case ($urandom % 4)
+          0: bad.beats = FRAME_BEATS - 1;
+          1: bad.beats = FRAME_BEATS + 1 + $urandom % 2;
+          default: bad.bad = 1;
+        endcase
         case ($urandom % 3)
           0: begin
             first  = bad;
@@ -710,13 +739,47 @@ class ina_mix_tests extends ina_loss_tests;
       flow = new_flow_number();
       settings = mix_config(configs[flows[0]].base, 1, 2, seq_t'($urandom));
     end
-    env.registers.setup_flow(flow, settings, status);
+    if ($urandom % 2 == 0) env.registers.setup_flow(flow, settings, status);
+    else refused_pair(flow, settings, flows[$urandom%flows.size()], status);
     ina_report::check(status != SETUP_OK, $sformatf(
                       "setup of flow %0d over a running flow accepted", flow));
     last_op = OP_SETUP;
     last_flow = flow;
     last_status = int'(status);
     refused_setups++;
+  endtask
+
+  // A teardown of a running flow written while the refused setup is still in
+  // flight must itself be refused and leave the flow running
+  task refused_pair(input int flow, input ina_flow_config settings, input int running,
+                    output setup_status_e status);
+    setup_status_e expected;
+    bit [31:0] value;
+    bit error;
+    int unsigned polls = 0;
+    env.registers.stage(settings);
+    expected = env.model.setup(flow, settings);
+    env.apb.write(REG_CMD, (OP_SETUP << 8) | flow, error);
+    ina_report::check(!error, $sformatf("setup CMD write for flow %0d refused", flow));
+    env.apb.write(REG_CMD, (OP_TEARDOWN << 8) | running, error);
+    ina_report::check(error, $sformatf(
+                      "teardown of flow %0d written while the setup of flow %0d was busy was accepted",
+                      running,
+                      flow
+                      ));
+    do begin
+      env.registers.read(REG_CMD_STATUS, value);
+      polls++;
+    end while (value[0] && polls < env.registers.command_timeout);
+    status = setup_status_e'(value[18:16]);
+    ina_report::check(
+        !value[0] && value[5:4] == OP_SETUP && value[13:8] == flow && status == expected, $sformatf(
+        "CMD_STATUS %08h after a setup of flow %0d and a refused teardown, expected status %s",
+        value,
+        flow,
+        expected.name()
+        ));
+    env.registers.check_op_interrupt(0, $sformatf("refused setup of flow %0d", flow));
   endtask
 
   // Teardown of a flow with half-full slots while the others run
@@ -755,6 +818,31 @@ class ina_mix_tests extends ina_loss_tests;
     old_jobs[flow] = workers;
     draining.push_back(flow);
     drain_started[flow] = tb_cycle;
+    send_while_draining(flow, workers);
+  endtask
+
+  // Old-job frames that end after the teardown op are dropped as inactive
+  task send_while_draining(int flow, ina_flow_workers workers);
+    int unsigned count = 1 + $urandom % 2;
+    longint unsigned seen = probe.drain_seen;
+    longint unsigned start = tb_cycle;
+    seq_t span = furthest_sequence(workers) - workers.settings.start;
+    for (int i = 0; i < int'(count); i++) begin
+      ina_frame frame;
+      bit [39:0] entry;
+      if (span == 0) frame = make_frame(flow, workers.settings.start, workers.ranks[0]);
+      else
+        frame = make_frame(
+            flow,
+            workers.settings.start + seq_t'($urandom % span),
+            workers.ranks[$urandom%workers.ranks.size()]
+        );
+      entry = probe.key(frame);
+      probe.drain_keys[entry] = probe.drain_keys.exists(entry) ? probe.drain_keys[entry] + 1 : 1;
+      probe.drain_sent++;
+      send(frame);
+    end
+    while (probe.drain_seen < seen + count && tb_cycle - start < wait_limit) cycles(1);
   endtask
 
   // Frames of the flow that never reached a lane are lost on the way
@@ -879,18 +967,43 @@ class ina_mix_tests extends ina_loss_tests;
     seq_t furthest = furthest_sequence(old);
     seq_t span = furthest - old_settings.start;
     int unsigned late = 4 + $urandom % 9;
+    bit swap = !spare_used && $urandom % 3 == 0;
     ina_flow_config settings = mix_config(
         old_settings.base,
         1 + $urandom % old_settings.log2_window,
         1 + $urandom % RANKS,
         furthest + seq_t'($urandom % (2 * old_settings.window() + 1))
     );
+
+    // Now and then the number moves to the spare slots and a new flow takes its range
+    if (swap) begin
+      settings.base = SLOTS - FREE_SLOTS;
+      settings.log2_window = 1 + $urandom % 4;
+      spare_used = 1;
+      swaps++;
+    end
     add_flow(flow, settings);
     last_op = OP_SETUP;
     last_flow = flow;
     last_status = 0;
     old_jobs.delete(flow);
     resetups_done++;
+    if (swap) begin
+      int other = new_flow_number();
+      add_flow(other, mix_config(
+               old_settings.base,
+               1 + $urandom % old_settings.log2_window,
+               1 + $urandom % RANKS,
+               seq_t'($urandom)
+               ));
+      last_flow = other;
+    end
+
+    // The last sequence that the old job sent, then older ones
+    if (span != 0) begin
+      queue_late(make_frame(flow, furthest - 1, old.ranks[$urandom%old.ranks.size()]));
+      late--;
+    end
 
     foreach (old.sent[entry]) begin
       if (late == 0) break;
@@ -945,6 +1058,7 @@ class ina_mix_tests extends ina_loss_tests;
     longint unsigned edge_two;
     int idle_flow;
     ina_frame first_frames[2];
+    string kind_names[4] = '{"mid-frame", "flow draining", "op in flight", "APB write in flight"};
 
     // The generator keeps both lanes busy while the other threads stop
     injecting = 0;
@@ -974,6 +1088,18 @@ class ina_mix_tests extends ina_loss_tests;
         env.result_ready.ready_percent = 0;
         cycles(50 + $urandom % 200);
       end
+      // An APB write in its access phase
+      3: begin
+        env.control_port.psel = 1'b1;
+        env.control_port.penable = 1'b0;
+        env.control_port.pwrite = 1'b1;
+        env.control_port.paddr = REG_INT_ENABLE;
+        env.control_port.pwdata = 32'h7;
+        env.control_port.pstrb = 4'hF;
+        env.control_port.pprot = 3'h0;
+        cycles(1);
+        env.control_port.penable = 1'b1;
+      end
       // A setup op in flight
       default: begin
         ina_flow_config settings = mix_config(SLOTS - FREE_SLOTS, 2, 3, seq_t'($urandom));
@@ -990,7 +1116,7 @@ class ina_mix_tests extends ina_loss_tests;
     ina_report::note($sformatf(
                      "%s (%s): lanes busy %0d %0d, result %s at beat %0d, port ready %0d%%",
                      when,
-                     kind == 0 ? "mid-frame" : kind == 1 ? "flow draining" : "op in flight",
+                     kind_names[kind],
                      env.lanes[0].busy,
                      env.lanes[1].busy,
                      packet_open ? env.monitor.packet.describe() : "none",
@@ -1008,6 +1134,7 @@ class ina_mix_tests extends ina_loss_tests;
 
     // Everything in flight is gone
     cycles(1);
+    env.apb.drive_idle();
     generator.running = 0;
     generator.hold = 0;
     generator.flows.delete();
@@ -1141,10 +1268,11 @@ class ina_mix_tests extends ina_loss_tests;
   // What met in the run; a feature that never happened fails the test
   function void report_mix();
     ina_report::note($sformatf(
-                     "mix: %0d same-slot pairs in one cycle (%0d both applied), %0d bad frames that would have completed",
+                     "mix: %0d same-slot pairs in one cycle (%0d both applied), %0d bad and %0d malformed frames that would have completed",
                      probe.same_slot_pairs,
                      probe.same_slot_applied,
-                     probe.bad_would_complete
+                     probe.bad_would_complete,
+                     probe.malformed_would_complete
                      ));
     ina_report::note($sformatf(
                      "mix: %0d contributions applied across the wrap, %0d retransmits after completion",
@@ -1165,12 +1293,14 @@ class ina_mix_tests extends ina_loss_tests;
                      reuses_after_resend
                      ));
     ina_report::note($sformatf(
-                     "mix: %0d teardowns done with %0d partial slots, %0d set up again, %0d late packets sent, %0d committed",
+                     "mix: %0d teardowns done with %0d partial slots, %0d set up again (%0d on other slots), %0d late packets sent, %0d committed, %0d sent while draining",
                      teardowns_done,
                      partial_slots,
                      resetups_done,
+                     swaps,
                      probe.late_sent,
-                     probe.late_seen
+                     probe.late_seen,
+                     probe.drain_sent
                      ));
     ina_report::note($sformatf(
                      "mix: %0d counter reads, %0d status reads, %0d irq checks, %0d refused setups, %0d resets",
@@ -1202,6 +1332,9 @@ class ina_mix_tests extends ina_loss_tests;
     ina_report::check(probe.late_seen == probe.late_sent, $sformatf(
                       "mix: %0d late packets sent, %0d committed", probe.late_sent, probe.late_seen
                       ));
+    ina_report::check(
+        probe.drain_seen == probe.drain_sent, $sformatf(
+        "mix: %0d packets sent while draining, %0d committed", probe.drain_sent, probe.drain_seen));
     ina_report::check(counter_reads != 0 && status_reads != 0 && irq_checks != 0,
                       "mix: no register traffic during the run");
   endfunction
