@@ -150,6 +150,23 @@ listed in the next section.
        once, every worker gets every result, no slot reused early
      - ``loss``, ``loss_random``, ``loss_random_two``, ``loss_directed``
      - ``classification_cg.row_cp``
+   * - Features that meet in one run: self-clocked traffic on both lanes with
+       loss, duplicates, bad and malformed frames, same-slot pairs that end in
+       one cycle, flows across the sequence wrap, long result-port stalls,
+       counter, status and interrupt checks during traffic, and teardown of
+       half-full flows whose numbers are set up again with a later start and
+       then meet late packets of the old job. A slot may be reused once the
+       worker holds the previous result from a re-send, which can leave
+       before the multicast result.
+     - ``mix_traffic`` and its seeds
+     - ``lane_pair_cg.relation_applied``,
+       ``teardown_cg.contributors_others``, ``bad_frame_cg.would_cp``
+   * - The same traffic cut by a reset in mid-frame, while a flow drains
+       behind a stalled result port, or with a setup op in flight, followed by
+       a frame on each lane and an APB read in the first cycle that the
+       interface specification allows, and by traffic on new flows
+     - ``mix_reset`` and its seeds
+     - ``reset_cg.lane_cp``, ``reset_cg.packet_cp``
 
 Line rate and latency
 ---------------------
