@@ -174,6 +174,7 @@ class ina_tests;
       "order": order();
       "mix_traffic": ina_mix_tests::launch(env, name);
       "mix_reset": ina_mix_tests::launch(env, name);
+      "mix_pairs": ina_mix_tests::launch(env, name);
       "teardown_traffic", "teardown_resend", "teardown_stalled", "teardown_c4", "setup_draining", "stale_job", "regs",
           "reset_traffic": begin
         ina_ctrl_tests control = new(env);

@@ -143,6 +143,7 @@ class ina_mix_tests extends ina_loss_tests;
   localparam int unsigned QUIET_CYCLES = 32;
   localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned PHASE_FLOWS = 6;
+  localparam int unsigned PAIR_FLOWS = 4;
 
   ina_mix_probe probe;
   ina_register_map map;
@@ -152,6 +153,9 @@ class ina_mix_tests extends ina_loss_tests;
   int unsigned teardowns_planned;
   int unsigned finish_limit;
   int unsigned long_stall_max;
+  bit pairs_shape;
+  int unsigned pair_gap_min = 80;
+  int unsigned pair_gap_span = 200;
 
   // Background threads
   bit shaping;
@@ -228,6 +232,7 @@ class ina_mix_tests extends ina_loss_tests;
     case (name)
       "mix_traffic": mix_traffic();
       "mix_reset": mix_reset();
+      "mix_pairs": mix_pairs();
       default: ina_report::fail($sformatf("unknown test %s", name));
     endcase
     ledger.final_check();
@@ -290,6 +295,17 @@ class ina_mix_tests extends ina_loss_tests;
     finish_phase("mixed traffic");
   endtask
 
+  // Both lanes carry frames of one slot nearly all the time
+  task mix_pairs();
+    pairs_shape   = 1;
+    pair_gap_min  = 0;
+    pair_gap_span = 4;
+    setup_phase_flows();
+    start_background();
+    wait_phase("pair traffic", budget, 1);
+    finish_phase("pair traffic");
+  endtask
+
   task mix_reset();
     int unsigned rounds;
     int kinds[$] = '{0, 1, 2, 3};
@@ -310,14 +326,16 @@ class ina_mix_tests extends ina_loss_tests;
   endtask
 
   // Flows of a phase: one group of 64, one of two, one of one, the others
-  // random, half of them starting a few windows before the sequence wrap
+  // random, half of them starting a few windows before the sequence wrap. The
+  // pair shape has four small groups on windows of 2 and 4, all near the wrap.
   task setup_phase_flows();
     int unsigned base = 0;
-    spare_used = 0;
     int unsigned limit = SLOTS - FREE_SLOTS;
-    for (int i = 0; i < int'(PHASE_FLOWS); i++) begin
-      int unsigned left = PHASE_FLOWS - 1 - i;
-      int unsigned log2_window = 1 + $urandom % MAX_LOG2_WINDOW;
+    int unsigned flows = pairs_shape ? PAIR_FLOWS : PHASE_FLOWS;
+    spare_used = 0;
+    for (int i = 0; i < int'(flows); i++) begin
+      int unsigned left = flows - 1 - i;
+      int unsigned log2_window = 1 + $urandom % (pairs_shape ? 2 : MAX_LOG2_WINDOW);
       int unsigned group;
       int flow;
       seq_t start;
@@ -329,8 +347,9 @@ class ina_mix_tests extends ina_loss_tests;
         2: group = 1;
         default: group = 2 + $urandom % 40;
       endcase
+      if (pairs_shape) group = 2 + $urandom % 7;
       start = seq_t'($urandom);
-      if (i % 2 == 0) start = seq_t'(-(1 + $urandom % (3 << log2_window)));
+      if (i % 2 == 0 || pairs_shape) start = seq_t'(-(1 + $urandom % (3 << log2_window)));
       settings = mix_config(base, log2_window, group, start);
       base += settings.window();
       flow = new_flow_number();
@@ -450,11 +469,12 @@ class ina_mix_tests extends ina_loss_tests;
       ina_frame first;
       ina_frame second;
       int kind;
-      cycles(80 + $urandom % 200);
+      cycles(pair_gap_min + $urandom % pair_gap_span);
       if (!injecting) break;
       generator.hold = 1;
       wait_lanes_bounded("lining up both lanes");
       kind = $urandom % 4;
+      if (pairs_shape) kind = $urandom % 20 < 12 ? 0 : $urandom % 4;
       make_pair(kind, first, second);
       if (first != null) begin
         @(posedge env.lane_ports[0].clk);
