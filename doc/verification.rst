@@ -167,6 +167,11 @@ listed in the next section.
        interface specification allows, and by traffic on new flows
      - ``mix_reset`` and its seeds
      - ``reset_cg.lane_cp``, ``reset_cg.packet_cp``
+   * - The same traffic on four small flows near the sequence wrap, with
+       frames of one slot on both lanes every few cycles, so that merged
+       passes and the commit forward path meet loss, teardown and stalls
+     - ``mix_pairs`` and its seeds
+     - ``lane_pair_cg.relation_applied``, ``merge_cg.gap_completes``
 
 Line rate and latency
 ---------------------
