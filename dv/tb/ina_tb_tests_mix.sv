@@ -173,6 +173,7 @@ class ina_mix_tests extends ina_loss_tests;
   int unsigned phase_teardowns;
   int unsigned teardowns_done;
   int unsigned partial_slots;
+  int unsigned close_teardowns;
   int unsigned resetups_done;
   int unsigned refused_setups;
   longint unsigned counter_reads;
@@ -214,7 +215,7 @@ class ina_mix_tests extends ina_loss_tests;
     env.monitor.commit_listeners.push_back(probe);
     map = new();
     if (!$value$plusargs("contributions=%d", budget)) budget = 4000;
-    if (!$value$plusargs("teardowns=%d", teardowns_planned)) teardowns_planned = 3;
+    if (!$value$plusargs("teardowns=%d", teardowns_planned)) teardowns_planned = 4;
     if (!$value$plusargs("finish_limit=%d", finish_limit)) finish_limit = 600000;
     if (!$value$plusargs("long_stall=%d", long_stall_max)) long_stall_max = 2500;
   endfunction
@@ -810,6 +811,7 @@ class ina_mix_tests extends ina_loss_tests;
     ina_flow_config settings;
     bit accepted;
     int unsigned partial = 0;
+    longint unsigned since_tlast;
     foreach (generator.flows[f]) if (generator.flows[f].ranks.size() >= 2) candidates.push_back(f);
     if (candidates.size() == 0) return;
     flow = candidates[$urandom%candidates.size()];
@@ -817,10 +819,12 @@ class ina_mix_tests extends ina_loss_tests;
     settings = workers.settings;
     generator.remove_flow(flow);
     wait_flow_quiet(flow);
-    make_partial(flow, workers);
+    if ($urandom % 2 == 0) make_partial(flow, workers, QUIET_CYCLES);
+    else close_behind(flow, workers);
 
     for (int s = settings.base; s < int'(settings.base + settings.window()); s++)
       if (env.model.slots[s].state == SLOT_ACTIVE) partial++;
+    since_tlast = probe.last_end.exists(flow) ? tb_cycle - probe.last_end[flow] : 0;
     env.registers.teardown_start(flow, accepted);
     ina_report::check(accepted, $sformatf("teardown of active flow %0d refused", flow));
     last_op = OP_TEARDOWN;
@@ -829,9 +833,10 @@ class ina_mix_tests extends ina_loss_tests;
     partial_slots += partial;
     phase_teardowns++;
     ina_report::note($sformatf(
-                     "teardown of flow %0d with %0d partial slots, %0d flows still running",
+                     "teardown of flow %0d with %0d partial slots, written %0d cycles after its last tlast, %0d flows still running",
                      flow,
                      partial,
+                     since_tlast,
                      generator.flows.size()
                      ));
     if (!set_up_again) return;
@@ -894,9 +899,8 @@ class ina_mix_tests extends ina_loss_tests;
     end
   endfunction
 
-  // Frames already on a lane end, then the teardown waits a margin past the
-  // flow's last tlast, because the specification places a command in the
-  // commit order but not at a fixed distance from its CMD write.
+  // Frames already on a lane end, and the flow's last tlast falls well
+  // before the teardown write
   task wait_flow_quiet(int flow);
     longint unsigned start = tb_cycle;
     longint unsigned sent_before[2];
@@ -921,8 +925,25 @@ class ina_mix_tests extends ina_loss_tests;
                      "flow %0d still had frames on a lane after %0d cycles", flow, wait_limit));
   endtask
 
+  // One more contribution ends two to five cycles before the teardown write.
+  // Its tlast comes before the write, so the contribution must be applied.
+  task close_behind(int flow, ina_flow_workers workers);
+    longint unsigned commits_before;
+    longint unsigned start;
+    if (workers.ready.size() == 0) return;
+    commits_before = probe.commits_of.exists(flow) ? probe.commits_of[flow] : 0;
+    send(take(workers, $urandom % workers.ready.size()));
+    start = tb_cycle;
+    while ((probe.commits_of.exists(
+        flow
+    ) ? probe.commits_of[flow] : 0) == commits_before && tb_cycle - start < wait_limit)
+      cycles(1);
+    close_teardowns++;
+    cycles($urandom % 4);
+  endtask
+
   // Sends one more contribution when every slot of the flow is fresh or done
-  task make_partial(int flow, ina_flow_workers workers);
+  task make_partial(int flow, ina_flow_workers workers, int unsigned margin);
     ina_flow_config  settings = workers.settings;
     longint unsigned commits_before;
     longint unsigned start;
@@ -939,7 +960,7 @@ class ina_mix_tests extends ina_loss_tests;
         flow
     ) ? probe.commits_of[flow] : 0) == commits_before && tb_cycle - start < wait_limit)
       cycles(1);
-    cycles(QUIET_CYCLES);
+    cycles(margin);
   endtask
 
   // A drained flow: flow bits, interrupt and TEARDOWN_FLOW, then its number is set up again
@@ -1313,8 +1334,9 @@ class ina_mix_tests extends ina_loss_tests;
                      reuses_after_resend
                      ));
     ina_report::note($sformatf(
-                     "mix: %0d teardowns done with %0d partial slots, %0d set up again (%0d on other slots), %0d late packets sent, %0d committed, %0d sent while draining",
+                     "mix: %0d teardowns done (%0d right behind a tlast of the flow) with %0d partial slots, %0d set up again (%0d on other slots), %0d late packets sent, %0d committed, %0d sent while draining",
                      teardowns_done,
+                     close_teardowns,
                      partial_slots,
                      resetups_done,
                      swaps,
