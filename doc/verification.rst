@@ -154,8 +154,9 @@ listed in the next section.
        loss, duplicates, bad and malformed frames, same-slot pairs that end in
        one cycle, flows across the sequence wrap, long result-port stalls,
        counter, status and interrupt checks during traffic, and teardown of
-       half-full flows whose numbers are set up again with a later start and
-       then meet late packets of the old job. A slot may be reused once the
+       half-full flows, some written two to five cycles after a tlast of the
+       flow, whose numbers are set up again with a later start and then meet
+       late packets of the old job. A slot may be reused once the
        worker holds the previous result from a re-send, which can leave
        before the multicast result.
      - ``mix_traffic`` and its seeds
