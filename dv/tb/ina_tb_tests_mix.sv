@@ -169,6 +169,10 @@ class ina_mix_tests extends ina_loss_tests;
   // Stimulus that happened
   longint unsigned long_stalls;
   longint unsigned stalled_cycles;
+  longint unsigned bubble_cycles;
+  int unsigned stall_left;
+  int unsigned quiet_clears;
+  longint unsigned cleared_stall;
   longint unsigned pairs_sent[4];
   int unsigned phase_teardowns;
   int unsigned teardowns_done;
@@ -443,6 +447,7 @@ class ina_mix_tests extends ina_loss_tests;
       int unsigned pick = $urandom % 100;
       int unsigned length;
       int unsigned percent;
+      int unsigned bubbles;
       if (pick < 45) begin
         percent = 100;
         length  = 100 + $urandom % 400;
@@ -455,12 +460,26 @@ class ina_mix_tests extends ina_loss_tests;
         long_stalls++;
       end
       env.result_ready.ready_percent = percent;
+
+      // Now and then the lanes leave idle cycles before and inside frames
+      bubbles = $urandom % 100 < 15 ? 10 : 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        env.lanes[lane].gap_percent   = bubbles;
+        env.lanes[lane].stall_percent = bubbles;
+      end
       for (int i = 0; i < int'(length) && shaping; i++) begin
+        stall_left = percent == 0 ? length - i : 0;
         cycles(1);
         if (percent == 0) stalled_cycles++;
+        if (bubbles != 0) bubble_cycles++;
       end
     end
+    stall_left = 0;
     env.result_ready.ready_percent = 100;
+    for (int lane = 0; lane < 2; lane++) begin
+      env.lanes[lane].gap_percent   = 0;
+      env.lanes[lane].stall_percent = 0;
+    end
     shaper_stopped = 1;
   endtask
 
@@ -638,6 +657,10 @@ class ina_mix_tests extends ina_loss_tests;
         next_teardown = tb_cycle + 1500 + $urandom % 3000;
         continue;
       end
+      if (can_clear_counters()) begin
+        clear_counters_in_stall();
+        continue;
+      end
       case ($urandom % 7)
         0, 1: read_counter();
         2, 3: read_status();
@@ -646,6 +669,29 @@ class ina_mix_tests extends ina_loss_tests;
       endcase
     end
     control_stopped = 1;
+  endtask
+
+  // A result packet waits on a port that stays stalled for a while, so no
+  // packet counter can move while the clear is written. Drop counters are
+  // left alone, because commits go on during the stall.
+  function bit can_clear_counters();
+    return stall_left > 4 * QUIET_CYCLES && env.result_port.tvalid === 1'b1 &&
+        cleared_stall != long_stalls;
+  endfunction
+
+  task clear_counters_in_stall();
+    env.registers.write(REG_CNT_CLEAR, 32'hF00);
+    env.registers.clear_baseline();
+    for (int n = COUNTER_RESULT; n <= int'(COUNTER_INVALID); n++) counter_seen[n] = 0;
+    quiet_clears++;
+    cleared_stall = long_stalls;
+    for (int n = COUNTER_RESULT; n <= int'(COUNTER_INVALID); n++) begin
+      bit [31:0] value;
+      env.registers.read(REG_CNT_BASE + 12'(4 * n), value);
+      ina_report::check(value == 0, $sformatf(
+                        "counter %0d reads %0d after a clear with the result port stalled", n, value
+                        ));
+    end
   endtask
 
   function longint unsigned counter_bound(int n);
@@ -1328,9 +1374,11 @@ class ina_mix_tests extends ina_loss_tests;
                      pairs_sent[3]
                      ));
     ina_report::note($sformatf(
-                     "mix: %0d long stalls, %0d cycles with the result port held low, %0d reuses after a re-send only",
+                     "mix: %0d long stalls, %0d cycles with the result port held low, %0d with lane bubbles, %0d counter clears in a stall, %0d reuses after a re-send only",
                      long_stalls,
                      stalled_cycles,
+                     bubble_cycles,
+                     quiet_clears,
                      reuses_after_resend
                      ));
     ina_report::note($sformatf(
