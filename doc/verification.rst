@@ -152,13 +152,15 @@ listed in the next section.
      - ``classification_cg.row_cp``
    * - Features that meet in one run: self-clocked traffic on both lanes with
        loss, duplicates, bad and malformed frames, same-slot pairs that end in
-       one cycle, flows across the sequence wrap, long result-port stalls,
-       counter, status and interrupt checks during traffic, and teardown of
-       half-full flows, some written two to five cycles after a tlast of the
-       flow, whose numbers are set up again with a later start and then meet
-       late packets of the old job. A slot may be reused once the
-       worker holds the previous result from a re-send, which can leave
-       before the multicast result.
+       one cycle, flows across the sequence wrap, long result-port stalls and
+       lane bubbles. Counters, status and the interrupt are checked during
+       traffic, and the packet counters are cleared while a result waits on
+       a stalled port. Half-full flows are torn down, one or two at a time and
+       some two to five cycles after a tlast of the flow, and setups against
+       a draining flow are refused. Each number is set up again with a later
+       start and then meets late packets of the old job. A slot may be reused
+       once the worker holds the previous result from a re-send, which can
+       leave before the multicast result.
      - ``mix_traffic`` and its seeds
      - ``lane_pair_cg.relation_applied``,
        ``teardown_cg.contributors_others``, ``bad_frame_cg.would_cp``

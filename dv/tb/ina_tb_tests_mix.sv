@@ -178,6 +178,8 @@ class ina_mix_tests extends ina_loss_tests;
   int unsigned teardowns_done;
   int unsigned partial_slots;
   int unsigned close_teardowns;
+  int unsigned double_teardowns;
+  int unsigned refused_while_drain;
   int unsigned resetups_done;
   int unsigned refused_setups;
   longint unsigned counter_reads;
@@ -648,12 +650,18 @@ class ina_mix_tests extends ina_loss_tests;
       cycles(10 + $urandom % 120);
       if (drains_abandoned) break;
       if (draining.size() != 0) begin
-        poll_draining();
+        if ($urandom % 4 == 0) refused_while_draining();
+        else poll_draining();
         continue;
       end
       if (!control_running) continue;
       if (phase_teardowns < teardowns_planned && tb_cycle >= next_teardown) begin
         teardown_in_traffic(1);
+        // Now and then a second flow drains behind the first
+        if ($urandom % 3 == 0 && phase_teardowns < teardowns_planned) begin
+          teardown_in_traffic(1);
+          double_teardowns++;
+        end
         next_teardown = tb_cycle + 1500 + $urandom % 3000;
         continue;
       end
@@ -1009,31 +1017,83 @@ class ina_mix_tests extends ina_loss_tests;
     cycles(margin);
   endtask
 
-  // A drained flow: flow bits, interrupt and TEARDOWN_FLOW, then its number is set up again
+  // Drained flows: flow bits, interrupt and TEARDOWN_FLOW, then each number
+  // is set up again. TEARDOWN_FLOW names the later of two that finish
+  // between polls, and either may finish first.
   task poll_draining();
-    int flow = draining[0];
-    bit active;
-    bit drain_bit;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] active;
+    bit [63:0] drain_bits;
     bit [31:0] value;
-    env.registers.flow_state(flow, active, drain_bit);
-    ina_report::check(!active, $sformatf("flow %0d active while it drains", flow));
-    if (drain_bit) begin
-      if (tb_cycle - drain_started[flow] <= DRAIN_LIMIT) return;
-      ina_report::fail($sformatf("flow %0d still draining after %0d cycles", flow, DRAIN_LIMIT));
-      void'(draining.pop_front());
-      return;
+    int finished[$];
+    int still[$];
+    bit named = 0;
+    env.registers.read(REG_FLOW_ACTIVE_LO, low);
+    env.registers.read(REG_FLOW_ACTIVE_HI, high);
+    active = {high, low};
+    env.registers.read(REG_FLOW_DRAINING_LO, low);
+    env.registers.read(REG_FLOW_DRAINING_HI, high);
+    drain_bits = {high, low};
+    foreach (draining[i]) begin
+      int flow = draining[i];
+      ina_report::check(!active[flow], $sformatf("flow %0d active while it drains", flow));
+      if (!drain_bits[flow]) finished.push_back(flow);
+      else if (tb_cycle - drain_started[flow] <= DRAIN_LIMIT) still.push_back(flow);
+      else
+        ina_report::fail($sformatf("flow %0d still draining after %0d cycles", flow, DRAIN_LIMIT));
     end
-    void'(draining.pop_front());
-    env.model.teardown_done(flow);
+    draining = still;
+    if (finished.size() == 0) return;
+
+    foreach (finished[i]) env.model.teardown_done(finished[i]);
     env.registers.read(REG_INT_STATUS, value);
-    ina_report::check(value[INT_BIT_TEARDOWN_DONE], $sformatf(
-                      "INT_STATUS %08h lacks teardown_done once flow %0d is idle", value, flow));
-    check_irq(value, $sformatf("after the teardown of flow %0d", flow));
-    env.registers.expect_read(REG_TEARDOWN_FLOW, flow, "TEARDOWN_FLOW after a teardown in traffic");
+    ina_report::check(
+        value[INT_BIT_TEARDOWN_DONE], $sformatf(
+        "INT_STATUS %08h lacks teardown_done once flow %0d is idle", value, finished[0]));
+    check_irq(value, $sformatf("after the teardown of flow %0d", finished[0]));
+    env.registers.read(REG_TEARDOWN_FLOW, value);
+    foreach (finished[i]) if (value == 32'(finished[i])) named = 1;
+    ina_report::check(named, $sformatf(
+                      "TEARDOWN_FLOW reads %0d after flows %p finished draining", value, finished));
     // The bit is left set at times, so that the interrupt checks see it
     if ($urandom % 2 == 0) env.registers.write(REG_INT_STATUS, INT_TEARDOWN_DONE);
-    teardowns_done++;
-    set_up_again(flow);
+    foreach (finished[i]) begin
+      teardowns_done++;
+      set_up_again(finished[i]);
+    end
+  endtask
+
+  // Non-optional packets of the flow that the scoreboard still waits for
+  function int unsigned packets_waiting(int flow);
+    int unsigned count = 0;
+    foreach (env.scoreboard.expected[key]) begin
+      ina_packet waiting[$] = env.scoreboard.expected[key];
+      foreach (waiting[i]) if (int'(waiting[i].flow) == flow && !waiting[i].optional) count++;
+    end
+    return count;
+  endfunction
+
+  // A flow whose aborted result waits behind a stalled port is still
+  // draining when the op takes effect, so setup of its number is refused as
+  // busy and setup of another number on its range as overlapping
+  task refused_while_draining();
+    int flow = draining[$urandom%draining.size()];
+    ina_flow_config settings;
+    setup_status_e status;
+    int target = flow;
+    if (stall_left < 4 * QUIET_CYCLES || packets_waiting(flow) == 0) return;
+    settings = mix_config(configs[flow].base, 1, 2, seq_t'($urandom));
+    if ($urandom % 2 == 0) target = new_flow_number();
+    env.registers.setup_flow(target, settings, status);
+    ina_report::check(
+        status == (target == flow ? SETUP_BUSY : SETUP_OVERLAP), $sformatf(
+        "setup of flow %0d on the range of draining flow %0d gave %s", target, flow, status.name()
+        ));
+    last_op = OP_SETUP;
+    last_flow = target;
+    last_status = int'(status);
+    refused_while_drain++;
   endtask
 
   function seq_t furthest_sequence(ina_flow_workers workers);
@@ -1393,11 +1453,13 @@ class ina_mix_tests extends ina_loss_tests;
                      probe.drain_sent
                      ));
     ina_report::note($sformatf(
-                     "mix: %0d counter reads, %0d status reads, %0d irq checks, %0d refused setups, %0d resets",
+                     "mix: %0d counter reads, %0d status reads, %0d irq checks, %0d refused setups (%0d against a draining flow), %0d double teardowns, %0d resets",
                      counter_reads,
                      status_reads,
                      irq_checks,
                      refused_setups,
+                     refused_while_drain,
+                     double_teardowns,
                      resets_done
                      ));
     ina_report::note($sformatf(
