@@ -171,6 +171,7 @@ class ina_mix_tests extends ina_loss_tests;
   longint unsigned stalled_cycles;
   longint unsigned bubble_cycles;
   int unsigned stall_left;
+  int unsigned stall_age;
   int unsigned quiet_clears;
   longint unsigned cleared_stall;
   longint unsigned pairs_sent[4];
@@ -471,12 +472,14 @@ class ina_mix_tests extends ina_loss_tests;
       end
       for (int i = 0; i < int'(length) && shaping; i++) begin
         stall_left = percent == 0 ? length - i : 0;
+        stall_age  = percent == 0 ? i : 0;
         cycles(1);
         if (percent == 0) stalled_cycles++;
         if (bubbles != 0) bubble_cycles++;
       end
     end
     stall_left = 0;
+    stall_age = 0;
     env.result_ready.ready_percent = 100;
     for (int lane = 0; lane < 2; lane++) begin
       env.lanes[lane].gap_percent   = 0;
@@ -679,12 +682,13 @@ class ina_mix_tests extends ina_loss_tests;
     control_stopped = 1;
   endtask
 
-  // A result packet waits on a port that stays stalled for a while, so no
-  // packet counter can move while the clear is written. Drop counters are
-  // left alone, because commits go on during the stall.
+  // A result packet waits on a port that has been stalled for a while and
+  // stays so, so no packet counter can move while the clear is written. The
+  // stall must be old, because the last beat before it is counted a few
+  // cycles later. Drop counters are left alone, because commits go on.
   function bit can_clear_counters();
-    return stall_left > 4 * QUIET_CYCLES && env.result_port.tvalid === 1'b1 &&
-        cleared_stall != long_stalls;
+    return stall_age > QUIET_CYCLES && stall_left > 4 * QUIET_CYCLES &&
+        env.result_port.tvalid === 1'b1 && cleared_stall != long_stalls;
   endfunction
 
   task clear_counters_in_stall();
