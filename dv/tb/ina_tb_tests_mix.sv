@@ -1,4 +1,4 @@
-// Mixed traffic: loss, wrap, result backpressure, teardown, register traffic and reset in one run
+// Tests in which loss, wrap, backpressure, teardown, register traffic and reset meet
 
 // Commits that show which features met, and the late packets of torn-down jobs
 class ina_mix_probe extends ina_commit_listener;
@@ -247,9 +247,9 @@ class ina_mix_tests extends ina_loss_tests;
     report_mix();
   endtask
 
-  // The ledger's commit bookkeeping, with the reuse rule of the interface
-  // specification: a re-send may leave before the multicast result that it
-  // repeats, and a worker that has it may send seq + W at once.
+  // The ledger's commit bookkeeping with the reuse rule of the interface
+  // specification. A re-send may leave before the multicast result that it
+  // repeats, and a worker that holds it may send seq + W at once.
   function void ledger_committed(ina_frame frame, outcome_e outcome);
     ledger.commits++;
     ledger.outcomes[outcome]++;
