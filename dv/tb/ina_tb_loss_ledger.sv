@@ -111,12 +111,13 @@ class ina_loss_ledger;
     end
     applied[entry] = 1;
 
-    // A slot serves seq only once every worker was sent the result of seq - W
+    // A slot serves seq only once the worker was sent the result of seq - W.
+    // A re-send to the worker can leave before the multicast result.
     offset = frame.seq - settings.start;
     if (offset < seq_t'(settings.window())) return;
     previous = frame.seq - seq_t'(settings.window());
     ina_report::check(
-        results.exists(slot_key(frame.flow, previous)), $sformatf(
+        results.exists(slot_key(frame.flow, previous)) || resent(frame.flow, previous, frame.rank), $sformatf(
         "slot reused early: %s applied before the result of seq %0d left the block", frame.describe(), previous));
     slot = settings.base + frame.seq % settings.window();
     if (model.slots[slot].count != 1) return;
