@@ -57,12 +57,10 @@ else ifeq ($(DESIGN_NAME),ina_sched)
 else ifeq ($(DESIGN_NAME),ina_ingress)
   DIE_EDGE = 120
 else ifeq ($(DESIGN_NAME),ina_egress)
-  DIE_EDGE = 240
-  MACRO_HALO = 5
+  DIE_EDGE = 200
 else ifeq ($(DESIGN_NAME),ina_datapath)
   export VERILOG_TOP_PARAMS = ELEMENT_LANES 2
-  DIE_EDGE = 240
-  MACRO_HALO = 5
+  DIE_EDGE = 200
 else ifeq ($(DESIGN_NAME),ina_commit)
   export VERILOG_TOP_PARAMS = NUM_FLOWS 16 NUM_SLOTS 32
   DIE_EDGE = 100
@@ -76,10 +74,5 @@ else
   export CORE_UTILIZATION ?= 40
 endif
 
-# Halo of the register file macros. Each macro has some 200 pins on one long
-# edge, and with 2 um on each side two neighbouring macros left a channel of
-# about 2.6 um for them, too narrow for the router to escape the pins of the
-# datapath and the egress without spacing faults. Those units keep 5 um clear
-# on each side, on a die large enough for the wider halos.
-MACRO_HALO ?= 2
-export MACRO_PLACE_HALO ?= $(MACRO_HALO) $(MACRO_HALO)
+# Halo of the register file macros
+export MACRO_PLACE_HALO ?= 2 2
