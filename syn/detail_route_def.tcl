@@ -11,10 +11,13 @@ read_guides $::env(RESULTS_DIR)/route.guide
 set_routing_layers -signal $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER) \
   -clock $::env(MIN_CLK_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER)
 
-# Same rounds as the flow's own step
+# Same rounds as the flow's own step. The violation report is written after
+# every round, so that a run stopped in routing still shows where its
+# violations lie.
 detailed_route \
   -output_drc $::env(REPORTS_DIR)/5_route_drc.rpt \
   -droute_end_iter 64 \
+  -drc_report_iter_step 1 \
   -verbose 1
 
 check_antennas -report_file $::env(REPORTS_DIR)/drt_antennas.log
