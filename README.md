@@ -23,6 +23,27 @@ crossbar, and this repository is one instance.
          counters, interrupt   re-send queues ─► AXIS results (tdest = group tag or rank)
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. It contains:
+
+- the RTL of every unit of the requirements (ingress lanes, flow table, slot
+  table and pass scheduler, accumulator store, reduction datapath, result
+  egress and control), wired together in `ina_top` at the size of the switch;
+- the interface specification with the register map, the register header, the
+  design description, the design review, the protocol models and the
+  verification plan;
+- the testbench with its reference model, 70 top-level tests and the unit
+  testbench of the fp32 cores, the SymbiYosys proofs, the mutant table and
+  the two Murphi models;
+- the timing constraints and the layout configuration, with the results of
+  synthesis, layout and the gate-level checks below.
+
+No known issue of this release corrupts data or hangs the block. The layout
+of two units is not finished, and some latencies exceed the specification's
+bound in traffic that loads the single result port beyond its rate (see the
+known issues).
+
 ## Features
 
 - Two contribution lanes at 102.4 Gb/s each (256 bits at 400 MHz), with four
@@ -93,8 +114,7 @@ unit testbench of the fp32 cores and every top-level test of
 results against exact rational sums. `make test SIM_MODE=verilator` runs the
 same tests in Verilator. Its build of the testbench took 6 minutes, and that
 of `make coverage` 7 minutes, with four compile jobs on a loaded 8-core
-machine.
-`make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
+machine. `make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
 `make coverage` runs the whole list in Verilator and measures line, branch and
 cover-point coverage. Outside CI, `make model` runs the Murphi protocol
 models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
@@ -103,83 +123,98 @@ models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
 
 ## Measured results
 
-Simulation figures come from `make test` in the simulator at 400 MHz (2.5 ns
-cycles), each from the named rows of `dv/tests/top.list`. The same rows run in
-Verilator in `make coverage`. Limits in parentheses are the requirements'
-figures. Latency counts from the `tlast` handshake of the completing
+Every figure below was measured on this release. Simulation figures come from
+`make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
+of `dv/tests/top.list`, and the same rows run again in Verilator in
+`make coverage`. Latency counts from the `tlast` handshake of the completing
 contribution to the first result beat, with the result port always ready.
 
-| Use case | Measured | Rows |
+| Requirement | Limit | Measured | Target |
+|---|---|---|---|
+| Lockstep allreduce at line rate, both lanes at 100%, 20,000 contributions | no lane `tready` deassertion, every result bit-exact | no deassertion and every result bit-exact in all 20 lockstep rows | `make test` |
+| Latency, unloaded | 80 cycles | 37 cycles for every result (`latency`) | `make test` |
+| Latency, both lanes saturated | 128 cycles | at most 54 cycles over 528 results of use case 1 traffic (`latency`), and at most 87 in the lockstep rows other than those in the known issues | `make test` |
+| Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
+| Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
+| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 189 ps to spare before placement, and after layout at both corners in every unit that finished (see `syn/README.rst`) | `make synth`, `make pnr` |
+| Line and branch coverage | 90% each, every cover point | @COV@ | `make coverage` |
+| Proofs of the slot and window logic | two flows and four slots | nine jobs pass, every proof unbounded | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
+| Protocol models | three workers, lossy links, five minutes a model | both models pass, the longest run 142 s | `make model` |
+| Gate level | one top-level test on the synthesized netlist, every control output known after reset from X | every control output known in each of the 200 cycles after reset from X (`reset_x`), and `smoke` and `lockstep_two` bit-exact against the model | `make gate` |
+| CI time | half an hour | @CI@ | `.ci/run` |
+
+The lockstep rows by traffic:
+
+| Traffic | Latency | Rows |
 |---|---|---|
-| Lockstep allreduce, eight flows with groups of 2 to 64, both lanes at 100%, 20,000 contributions | `tready` never low, every result bit-exact, latency at most 66 cycles | `lockstep` |
-| The same with group sizes 2, 3, 4, 8, 16, 32, 48 and 64, three seeds | `tready` never low, every result bit-exact, latency at most 62 cycles | `lockstep_ladder*` |
-| The same with every flow at 64 workers, three seeds | `tready` never low, every result bit-exact, latency at most 51 cycles | `lockstep_wide*` |
-| The same with every flow at two workers (result port loaded to 8/9), three seeds | `tready` never low, every result bit-exact. Latency at most 117 cycles until the run winds down, then up to 148 cycles in the simulator and 193 in Verilator (128), see the known issues | `lockstep_pairs*` |
-| Latency, unloaded | 37 cycles for every result (80) | `latency` |
-| Latency, both lanes saturated with use case 1 traffic | at most 54 cycles over 528 results (128) | `latency` |
-| Latency, both lanes completing two-worker slots back to back | at most 486 cycles, `tready` never low (128, see the known issues) | `burst` |
-| Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99.98% of 33,280 elements correctly rounded, the rest 1 ulp off (99%, 2 ulp) | `illcond` and `dv/scripts/exact_check.py` |
-| Loss and duplicates on both lanes, lost multicasts | every contribution applied once, every worker served, no early slot reuse | `loss_random`, `loss_random_two` |
+| Eight flows with groups of 2 to 64 | at most 66 cycles | `lockstep` |
+| Group sizes 2, 3, 4, 8, 16, 32, 48 and 64, three seeds | at most 62 cycles | `lockstep_ladder*` |
+| Every flow at 64 workers, three seeds | at most 51 cycles | `lockstep_wide*` |
+| Windows of 64 and 32 among windows of 2 to 16, by flow and by worker, three seeds each | at most 87 cycles, and 131 for one result of `lockstep_ladder_large` as the run winds down | `lockstep_large*`, `lockstep_workers*`, `lockstep_ladder_large*` |
+| Every flow at two workers, the result port loaded to 8/9, three seeds | at most 117 cycles while the workers run in lockstep, up to 193 as the run winds down | `lockstep_pairs*` |
+| Both lanes completing two-worker slots back to back | at most 486 cycles | `burst` |
 
-`make synth` synthesizes the full design for ASAP7 at the slow corner and
-400 MHz: 645,203 cells, 119,274 registers and 290 `fakeregfile_128x64`
-macros, 170,040 um2, with 189 ps of worst setup slack in the netlist timing
-(ideal clocks, before placement). The worst path runs between the head fields
-of the two ingress lanes.
+`make synth` synthesizes the full design for ASAP7 at the slow corner:
+645,203 cells, 119,274 registers and 290 `fakeregfile_128x64` macros,
+170,040 um2, with 189 ps of worst setup slack in the netlist timing (ideal
+clocks, before placement). The worst path runs from the head fields of the
+two ingress lanes through the pass choice.
 
-`make pnr` lays the units out one at a time (see `syn/README.rst`). Every unit
-whose layout has finished meets setup and hold at the slow and fast corners at
-400 MHz, with every net routed, no DRC violation and its routed netlist proved
-equal to its RTL. `make gate` runs the synthesized netlist from X: every
-control output is known in each of the 200 cycles after reset, and `smoke` and
-`lockstep_two` pass against the reference model (see the verification
-document).
+`make pnr` lays the units out one at a time, two of them at reduced sizes (see
+`syn/README.rst`). Six units pass every check at 400 MHz: setup and hold at the
+slow and fast corners, every net routed, no DRC violation, and the routed
+netlist proved equal to the RTL. The datapath and the egress, the two units
+with register file macros, did not finish detailed routing (see the known
+issues).
 
-`make coverage` runs the whole test list in Verilator and measures 99.8% of
-the RTL's line points (446 of 447) and 100% of its branch points (518), with
-six exclusions of unreachable defensive defaults, each with its reason in
-`dv/coverage/exclusions.txt`, and hits all 218 bins of the test plan's cover
-points. The one missed line is an event counter's saturation, which is proved
-instead. `.ci/run` passed in a fresh clone with an empty `HOME` in 37 minutes,
-over the half hour that CI aims at. The coverage step took 34 of those
-minutes, most of it in one compile of the Verilator build.
-
-`make formal` runs nine jobs: six unbounded proofs of the slot and window
-logic at two flows and four slots, an unbounded proof of the counters' clear
-and saturation rule, the miter proof of mutant m13 from reset, and one job
-that covers the reachability of the proofs' states. `make mutants` runs the 30
-deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed by their
-tests, and one (m13) is proved equivalent to the design from reset by that
-miter proof. None is waived. `make model` checks the two protocol models (see
-the protocol models document).
+`make coverage` measures @COVTEXT@ with six exclusions, each with its reason in
+`dv/coverage/exclusions.txt`. `make formal` runs six unbounded proofs of the
+slot and window logic, an unbounded proof of the counters' clear and
+saturation rule, the miter proof of mutant m13 and a cover job. `make mutants`
+runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`. `make model`
+checks the two protocol models. @CITEXT@
 
 ## Known issues
 
-- Two-worker lockstep latency: with every flow at two workers, the results of
-  the last slots queue behind each other at the single result port while the
-  run winds down, and `lockstep_pairs_2` and `lockstep_pairs_3` (simulator)
-  and `lockstep_pairs` and `lockstep_pairs_3` (Verilator) measure 130 to
-  193 cycles for a few results, against the requirements' 128. Lane `tready`
-  stays high in every row. The rows are listed in
+- Two-worker lockstep latency: with every flow at two workers, the port is
+  loaded to 8/9, and as the run winds down the lagging workers complete their
+  last slots back to back. `lockstep_pairs*` measure 130 to 193 cycles for a
+  few of those results (128). Lane `tready` stays high. The rows are listed in
   `dv/tests/known_failing.list`.
-- Burst latency: when both lanes complete two-worker slots back to back,
-  results are made at twice the rate of the one 256-bit result port. The
-  result queue takes the whole burst, so the lanes never stall, and the last
-  results of the `burst` test wait up to 486 cycles (128). No single egress of
-  this width can send them faster.
-- Layout: `make pnr` has not yet taken the whole block through layout on the
-  current RTL. The datapath, laid out whole at two element lanes with its 32
-  accumulator macros, and the egress, run again since its result queue
-  changed, spend well over an hour each in detailed routing, and neither run
-  had finished. Their timing after layout is therefore not known. The six
-  other units pass every check (see `syn/README.rst`).
-- Test gaps: the lockstep rows draw flow windows of 2 to 16 only, so windows
-  of 32 and 64 are not run at line rate, and they pick flows rather than
-  workers uniformly. The top-level testbench treats an unknown lane `tready`
-  as low and does not check `irq` for unknown values; only the start-from-X
-  check of `make gate` does.
-- `.ci/run` took 37 minutes in its last run, over the half hour that CI aims
-  at, because of the Verilator build of the testbench with coverage.
+- Large-window lockstep latency: with a window of 64, a worker that trails by
+  36 sequences completes them back to back on both lanes as the run winds
+  down, and `lockstep_ladder_large` measures 131 cycles for one result (128).
+  Lane `tready` stays high. The row is listed in `dv/tests/known_failing.list`.
+- Burst latency: when both lanes complete slots back to back, results are
+  made at up to twice the rate of the one 256-bit result port. The result
+  queue takes the whole burst, so the lanes never stall, and the last results
+  of `burst` wait up to 486 cycles (128). No single result port of this width
+  can send them faster.
+- Layout of the datapath and the egress: both met setup and hold after
+  global routing (24 and 30 ps of worst setup slack at the slow corner), but
+  the detailed router had not cleared its violations when each of two runs
+  was stopped, after one to three hours. The best figures are 29,274
+  violations on the datapath and 5,181 on the egress after the first round.
+  `syn/README.rst` gives both runs. Their timing after layout is therefore
+  not known, and the block's layout is not signed off.
+- Paths between units: each unit is laid out alone, with 40% of the period
+  for the logic outside each port. The pass choice runs from the ingress head
+  registers through the scheduler and the egress busy lookup back to the
+  ingress pop, so it crosses three units and their budgets add up to more than
+  one period. Only `make synth` times it whole, with ideal clocks and no
+  wires, where it is the worst path with 189 ps to spare. The full-size slot
+  read of the commit unit and the datapath's read address to all of its
+  macros are also timed only there, because their layouts are at reduced
+  sizes.
+- Style left in the RTL: three registers load every cycle without an enable
+  (the send queue's input stage, the slot table's range registers and the
+  scheduler's recent-slot history), some port names of the commit and egress
+  sub-units do not follow the source_destination_meaning pattern, and a few
+  widths are literals. None changes behaviour.
+- The mutant rows m17 to m30 were drawn with a seed that was not recorded, so
+  their draw cannot be repeated. The rows themselves are in the table.
+@CIISSUE@
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
