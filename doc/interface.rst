@@ -359,7 +359,15 @@ Flow setup and teardown
 
 Setup and teardown are commands written through the registers. A command takes
 effect at a point in the commit order: commits before it see the old flow
-state, and commits after it see the new one.
+state, and commits after it see the new one. We count cycles from the access
+phase of the ``CMD`` write as cycle 0. A frame whose ``tlast`` handshake falls
+in cycle 1 or earlier is committed before the op, and one whose handshake falls
+in cycle 2 or later is committed after it. A lane 1 frame that ends in the same
+cycle as a lane 0 frame commits one cycle later, so it comes before the op only
+up to cycle 0. For example, a teardown written in cycle 0 still applies a frame
+of the flow that ends on lane 0 in cycle 1, and drops as inactive one that ends
+in cycle 2, or one that ends on lane 1 in cycle 1 together with a lane 0 frame.
+A refused op changes no flow state.
 
 Setup checks the staged configuration and either activates the flow, with all
 its slots fresh, or refuses it with an error status and the error interrupt.
@@ -389,13 +397,17 @@ slot that holds a partial sum is then folded and sent as an aborted result,
 whose ``bitmap`` gives the ranks that contributed. The flow becomes idle, its
 slots free and the teardown-done interrupt is raised only when none of its
 contributions waits in the block and no result, aborted result or re-send of
-it is queued or being sent. Other flows run on throughout. When several
-flows are draining, they are finished one at a time. The flow being finished
-is completed first, then the lowest-numbered of the others is taken, so a flow
-with nothing left to send can wait for another flow's aborted results to
-leave. Teardown of a flow
+it is queued or being sent. Other flows run on throughout. Teardown of a flow
 that is not active is refused with the state error. The configuration of a
 flow that is not idle cannot be changed, because setup refuses it.
+
+When several flows are draining, they are finished one at a time, and the flow
+being finished is completed before any other is taken. The next one is the
+lowest-numbered flow whose draining bit is set in the first cycle in which the
+finished flow's bit reads clear. A flow with nothing left to send can
+therefore wait for another flow's aborted results to leave. For example, if
+flows 12 and 3 are torn down while flow 9 is being finished, the flows become
+idle in the order 9, 3, 12.
 
 Latency
 -------
