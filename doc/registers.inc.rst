@@ -214,14 +214,17 @@ write. Setup checks them as described in `Flow setup and teardown`_.
 Commands
 ~~~~~~~~
 
-A write to ``CMD`` starts an op on one flow. Only one op can be outstanding.
-The port is busy from the cycle after the ``CMD`` write is accepted until the
-cycle after the op completes, and a ``CMD`` write while busy is refused with
-``pslverr`` and has no effect. A ``CMD`` write must carry all four strobes and
-a valid op code, or it is refused in the same way. An op completes a few
-cycles after it is accepted, when it reaches its place in the commit order.
-A teardown op completes when the flow becomes draining, and the drain that
-follows does not keep the port busy.
+A write to ``CMD`` starts an op on one flow, and only one op can be
+outstanding. Every op, refused or not, takes the same time. With the access
+phase of the accepted write as cycle 0, the op is checked in cycle 2 and
+completes in cycle 4, when ``FLOW_ACTIVE`` and ``FLOW_DRAINING`` first show its
+effect. A ``CMD_STATUS`` read whose setup phase falls in cycles 1 to 4 shows
+``busy``, and a ``CMD`` write whose access phase falls in them is refused with
+``pslverr`` and has no effect. From cycle 5 ``CMD_STATUS`` shows the outcome,
+``op_done`` or ``op_error`` is set, ``irq`` follows it, and the next ``CMD``
+write is accepted. A ``CMD`` write must carry all four strobes and a valid op
+code, or it is refused in the same way. A teardown op completes when the flow
+becomes draining, and the drain that follows does not keep the port busy.
 
 .. list-table:: ``CMD`` (write only)
    :header-rows: 1
@@ -311,7 +314,8 @@ flow that is in neither is idle. ``TEARDOWN_FLOW`` bits 5:0 hold the flow of
 the latest teardown that completed. When several flows drain at once, software
 finds the ones that have finished in the two bitmaps. A flow's draining bit
 clears one cycle before its ``teardown_done`` bit is set and ``TEARDOWN_FLOW``
-takes its number.
+takes its number. The ``tlast`` handshake of the flow's last packet comes at
+least three cycles before the first read that shows the draining bit clear.
 
 Interrupts
 ~~~~~~~~~~
@@ -345,11 +349,12 @@ The counters count frames dropped by reason and packets sent by kind. Each is
 32 bits wide, counts up from zero after reset and stops at 0xFFFFFFFF until it
 is cleared. Writing a one to bit *n* of ``CNT_CLEAR`` clears counter *n*,
 which is at offset 0x100 + 4 *n*. Only strobed bytes take effect, so a write
-of 0xFFF with all strobes clears every counter. A read includes an event when
-its setup phase comes at least three cycles after the ``tlast`` handshake of
-a frame dropped as bad or malformed, seven cycles after that of a frame
-dropped at commit (eight on lane 1 when both lanes end a frame in the same
-cycle), or two cycles after the last beat of a sent packet. Tests that
+of 0xFFF with all strobes clears every counter. A frame dropped as bad or
+malformed is counted from its ``tlast`` handshake, however many beats it has.
+A read includes an event when its setup phase comes at least three cycles
+after the ``tlast`` handshake of such a frame, seven cycles after that of a
+frame dropped at commit (eight on lane 1 when both lanes end a frame in the
+same cycle), or two cycles after the last beat of a sent packet. Tests that
 compare counters should therefore read them once the traffic has settled.
 
 .. list-table::
@@ -448,10 +453,8 @@ in the same cycle. The outcome of each is fixed.
    * - Case
      - Outcome
    * - A ``CMD`` write whose access phase falls in the cycle in which the
-       previous op completes
-     - Refused, because ``busy`` is still set. ``busy`` clears in the next
-       cycle, which is also the cycle in which ``op_done`` or ``op_error``
-       and ``irq`` rise.
+       previous op completes (cycle 4)
+     - Refused, because ``busy`` is still set.
    * - A write to a staging register while a setup is in flight
      - The register takes the new value. The setup in flight keeps the
        configuration that was copied when its ``CMD`` write was accepted.
@@ -476,8 +479,15 @@ in the same cycle. The outcome of each is fixed.
    * - A counter read in the setup cycle in which the counter increments
      - The read returns the value before the increment.
    * - A ``CMD_STATUS`` read whose setup phase is in the cycle in which the
-       op completes
+       op completes (cycle 4)
      - ``busy`` reads as set, and a read that follows shows the outcome.
+   * - A setup on a flow or slot range that a drain releases near the time of
+       the setup's check (cycle 2)
+     - The setup sees the drain finished only if the draining bit already
+       reads clear in cycle 2, and is refused with busy or overlap otherwise.
+       A drain that would finish in the check cycle of any op waits one
+       cycle, so its draining bit clears and ``teardown_done`` is set one
+       cycle later.
    * - Reset asserted during a transfer
      - The transfer is abandoned without effect and ``pready`` stays low.
    * - A transfer whose setup phase falls in reset and whose access phase
