@@ -112,9 +112,8 @@ unit testbench of the fp32 cores and every top-level test of
 `dv/tests/top.list` in the simulator, as many at a time as there are cores
 (`TEST_JOBS` sets another number), then checks the ill-conditioned test's
 results against exact rational sums. `make test SIM_MODE=verilator` runs the
-same tests in Verilator. Its build of the testbench took 6 minutes, and that
-of `make coverage` 7 minutes, with four compile jobs on a loaded 8-core
-machine. `make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
+same tests in Verilator. The build of the testbench with coverage took
+5 minutes in the last run of `.ci/run`, on 8 cores shared with a layout run. `make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
 `make coverage` runs the whole list in Verilator and measures line, branch and
 cover-point coverage. Outside CI, `make model` runs the Murphi protocol
 models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
@@ -123,7 +122,11 @@ models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
 
 ## Measured results
 
-Every figure below was measured on this release. Simulation figures come from
+Every figure below was measured on the RTL of this release, in fresh clones
+with an empty `HOME`. `make pnr` and `make model` ran on a clone whose RTL
+differs from the release only in comments, whitespace and one fp32 function
+that both fp32 cores now share, which synthesizes to byte-identical netlists,
+and the protocol models have not changed since. Simulation figures come from
 `make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
 of `dv/tests/top.list`, and the same rows run again in Verilator in
 `make coverage`. Latency counts from the `tlast` handshake of the completing
@@ -137,12 +140,12 @@ contribution to the first result beat, with the result port always ready.
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
 | Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 189 ps to spare before placement, and after layout at both corners in every unit that finished (see `syn/README.rst`) | `make synth`, `make pnr` |
-| Line and branch coverage | 90% each, every cover point | @COV@ | `make coverage` |
+| Line and branch coverage | 90% each, every cover point | 99.8% of lines (444 of 445), 100% of branches (518), all 218 cover-point bins | `make coverage` |
 | Proofs of the slot and window logic | two flows and four slots | nine jobs pass, every proof unbounded | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
 | Protocol models | three workers, lossy links, five minutes a model | both models pass, the longest run 142 s | `make model` |
 | Gate level | one top-level test on the synthesized netlist, every control output known after reset from X | every control output known in each of the 200 cycles after reset from X (`reset_x`), and `smoke` and `lockstep_two` bit-exact against the model | `make gate` |
-| CI time | half an hour | @CI@ | `.ci/run` |
+| CI time | half an hour | 22 minutes in a fresh clone with an empty `HOME`, while a layout run held six of the eight cores | `.ci/run` |
 
 The lockstep rows by traffic:
 
@@ -151,7 +154,7 @@ The lockstep rows by traffic:
 | Eight flows with groups of 2 to 64 | at most 66 cycles | `lockstep` |
 | Group sizes 2, 3, 4, 8, 16, 32, 48 and 64, three seeds | at most 62 cycles | `lockstep_ladder*` |
 | Every flow at 64 workers, three seeds | at most 51 cycles | `lockstep_wide*` |
-| Windows of 64 and 32 among windows of 2 to 16, by flow and by worker, three seeds each | at most 87 cycles, and 131 for one result of `lockstep_ladder_large` as the run winds down | `lockstep_large*`, `lockstep_workers*`, `lockstep_ladder_large*` |
+| Windows of 64 and 32 among windows of 2 to 16, by flow and by worker, three seeds each | at most 87 cycles, and 131 for one result of `lockstep_ladder_large` in the simulator as the run winds down | `lockstep_large*`, `lockstep_workers*`, `lockstep_ladder_large*` |
 | Every flow at two workers, the result port loaded to 8/9, three seeds | at most 117 cycles while the workers run in lockstep, up to 193 as the run winds down | `lockstep_pairs*` |
 | Both lanes completing two-worker slots back to back | at most 486 cycles | `burst` |
 
@@ -168,24 +171,29 @@ netlist proved equal to the RTL. The datapath and the egress, the two units
 with register file macros, did not finish detailed routing (see the known
 issues).
 
-`make coverage` measures @COVTEXT@ with six exclusions, each with its reason in
-`dv/coverage/exclusions.txt`. `make formal` runs six unbounded proofs of the
-slot and window logic, an unbounded proof of the counters' clear and
-saturation rule, the miter proof of mutant m13 and a cover job. `make mutants`
-runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`. `make model`
-checks the two protocol models. @CITEXT@
+`make coverage` counts only passing tests and the RTL without its checkers,
+with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
+The one missed line is an event counter's saturation, which `make formal`
+proves. `make formal` runs six unbounded proofs of the slot and window logic,
+an unbounded proof of the counters' clear and saturation rule, the miter
+proof of mutant m13 and a cover job. `make mutants` runs the 30 deliberate
+test bugs of `dv/mutants/mutants.tsv`, and `make model` checks the two
+protocol models.
 
 ## Known issues
 
 - Two-worker lockstep latency: with every flow at two workers, the port is
   loaded to 8/9, and as the run winds down the lagging workers complete their
-  last slots back to back. `lockstep_pairs*` measure 130 to 193 cycles for a
-  few of those results (128). Lane `tready` stays high. The rows are listed in
+  last slots back to back. `lockstep_pairs_2` and `lockstep_pairs_3` measure
+  130 and 148 cycles in the simulator, and `lockstep_pairs` and
+  `lockstep_pairs_3` 180 and 193 cycles in Verilator, for a few of those
+  results (128). Lane `tready` stays high. The rows are listed in
   `dv/tests/known_failing.list`.
 - Large-window lockstep latency: with a window of 64, a worker that trails by
   36 sequences completes them back to back on both lanes as the run winds
-  down, and `lockstep_ladder_large` measures 131 cycles for one result (128).
-  Lane `tready` stays high. The row is listed in `dv/tests/known_failing.list`.
+  down, and `lockstep_ladder_large` measures 131 cycles for one result (128)
+  in the simulator. Lane `tready` stays high. The row is listed in
+  `dv/tests/known_failing.list`.
 - Burst latency: when both lanes complete slots back to back, results are
   made at up to twice the rate of the one 256-bit result port. The result
   queue takes the whole burst, so the lanes never stall, and the last results
@@ -214,7 +222,6 @@ checks the two protocol models. @CITEXT@
   widths are literals. None changes behaviour.
 - The mutant rows m17 to m30 were drawn with a seed that was not recorded, so
   their draw cannot be repeated. The rows themselves are in the table.
-@CIISSUE@
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
