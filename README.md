@@ -27,7 +27,7 @@ crossbar, and this repository is one instance.
 
 This is release 1.0 of the block. It contains:
 
-- the RTL of every unit of the requirements (ingress lanes, flow table, slot
+- the RTL of every unit of the block (ingress lanes, flow table, slot
   table and pass scheduler, accumulator store, reduction datapath, result
   egress and control), wired together in `ina_top` at the size of the switch;
 - the interface specification with the register map, the register header, the
@@ -41,8 +41,8 @@ This is release 1.0 of the block. It contains:
 
 No known issue of this release corrupts data or hangs the block. The layout
 of two units is not finished, and some latencies exceed the specification's
-bound in traffic that loads the single result port beyond its rate (see the
-known issues).
+bound where slots complete faster than the single result port can send their
+results (see the known issues).
 
 ## Features
 
