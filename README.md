@@ -200,12 +200,14 @@ protocol models.
   of `burst` wait up to 486 cycles (128). No single result port of this width
   can send them faster.
 - Layout of the datapath and the egress: both met setup and hold after
-  global routing (24 and 30 ps of worst setup slack at the slow corner), but
-  the detailed router had not cleared its violations when each of two runs
-  was stopped, after one to three hours. The best figures are 29,274
-  violations on the datapath and 5,181 on the egress after the first round.
-  `syn/README.rst` gives both runs. Their timing after layout is therefore
-  not known, and the block's layout is not signed off.
+  global routing (24 and 30 to 60 ps of worst setup slack at the slow
+  corner), but the detailed router had not cleared its violations when each
+  run was stopped, after one to three hours. The datapath was run twice and
+  the egress three times. The best figures are 29,274 violations on the
+  datapath after the first round and 5,181 on the egress after the second.
+  `syn/README.rst` gives every run and where the violations lie. Their timing
+  after layout is therefore not known, and the block's layout is not signed
+  off.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The pass choice runs from the ingress head
   registers through the scheduler and the egress busy lookup back to the
