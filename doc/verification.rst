@@ -1234,7 +1234,7 @@ Results
 ~~~~~~~
 
 The figures below were measured with ``make coverage`` in ``.ci/run`` on the
-52 tests of the list, of which 50 passed. ``lockstep_pairs`` and
+70 tests of the list, of which 68 passed. ``lockstep_pairs`` and
 ``lockstep_pairs_3`` failed on result latency in the wind-down of the run,
 as listed in the known issues, and their coverage is not counted.
 
@@ -1265,7 +1265,7 @@ operator in procedural code.
      - 100.0% (66/66)
      - 100.0% (74/74)
    * - fp
-     - 100.0% (36/36)
+     - 100.0% (34/34)
      - 100.0% (64/64)
    * - ingress
      - 100.0% (40/40)
@@ -1274,7 +1274,7 @@ operator in procedural code.
      - 100.0% (26/26)
      - 100.0% (24/24)
    * - all RTL
-     - 99.8% (446/447)
+     - 99.8% (444/445)
      - 100.0% (518/518)
 
 Six points are excluded: the free slot case and the default of the slot state
