@@ -202,13 +202,13 @@ protocol models.
 - Layout of the datapath and the egress: both met setup and hold after
   global routing (24 and 30 to 60 ps of worst setup slack at the slow
   corner), but the detailed router had not cleared its violations when each
-  run was stopped, after one to three hours, or this release was made. The datapath was run twice and
-  the egress three times. The best figures are 29,274 violations on the
-  datapath after the first round, and one on the egress after 28 rounds of
-  its third run, which was still routing when this was written.
-  `syn/README.rst` gives every run and where the violations lie. Their timing
-  after layout is therefore not known, and the block's layout is not signed
-  off.
+  run was stopped, after one to three hours, or this release was made. The
+  datapath was run twice and the egress three times. The best figures are
+  29,274 violations on the datapath after the first round, and one on the
+  egress after 28 rounds of its third run, which was still routing when this
+  was written. `syn/README.rst` gives every run and where the violations lie.
+  Their timing after layout is therefore not known, and the block's layout is
+  not signed off.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The pass choice runs from the ingress head
   registers through the scheduler and the egress busy lookup back to the
