@@ -167,9 +167,9 @@ two ingress lanes through the pass choice.
 `make pnr` lays the units out one at a time, two of them at reduced sizes (see
 `syn/README.rst`). Six units pass every check at 400 MHz: setup and hold at the
 slow and fast corners, every net routed, no DRC violation, and the routed
-netlist proved equal to the RTL. The datapath and the egress, the two units
-with register file macros, did not finish detailed routing (see the known
-issues).
+netlist proved equal to the RTL. The egress passes these too but fails the
+supply-pin check, and the datapath did not finish detailed routing (see the
+known issues).
 
 `make coverage` counts only passing tests and the RTL without its checkers,
 with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
@@ -199,16 +199,15 @@ protocol models.
   queue takes the whole burst, so the lanes never stall, and the last results
   of `burst` wait up to 486 cycles (128). No single result port of this width
   can send them faster.
-- Layout of the datapath and the egress: both met setup and hold after
-  global routing (24 and 30 to 60 ps of worst setup slack at the slow
-  corner), but the detailed router had not cleared its violations when each
-  run was stopped, after one to three hours, or this release was made. The
-  datapath was run twice and the egress three times. The best figures are
-  29,274 violations on the datapath after the first round, and one on the
-  egress after 28 rounds of its third run, which was still routing when this
-  was written. `syn/README.rst` gives every run and where the violations lie.
-  Their timing after layout is therefore not known, and the block's layout is
-  not signed off.
+- Layout of the datapath and the egress: the datapath met setup and hold
+  after global routing (24 ps of worst setup slack at the slow corner), but
+  its detailed routing was stopped in both runs with 29,274 violations at
+  best, so its timing after layout is not known. The egress, in its third
+  run, routed with no violation, met setup and hold at both corners (54 ps,
+  274 ps, hold 1 ps) and was proved equal to its RTL, but the final check
+  finds 166,326 cell supply pins on no net after the routed layout came back
+  from the router as DEF, so `make pnr` fails it. `syn/README.rst` gives every
+  run. The block's layout is therefore not signed off.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The pass choice runs from the ingress head
   registers through the scheduler and the egress busy lookup back to the
