@@ -61,12 +61,17 @@ layout_with_macros() {
 
   # OpenROAD counts a macro pin into the area of the wire that lands on it, and
   # laypnr does not, so a few short landings fail the minimum area of M4 in
-  # laypnr's check. finish_route mends them.
+  # laypnr's check. finish_route mends them. The routed DEF also leaves the
+  # cells' supply pins on no net, so they are connected to the power nets
+  # again before the final checks.
   {
     echo 'foreach lef [concat $::env(TECH_LEF) $::env(SC_LEF) $::env(ADDITIONAL_LEFS)] {'
     echo '  read_lef $lef'
     echo '}'
     echo "read_def $results/5_2_route.def"
+    echo 'add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power'
+    echo 'add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground'
+    echo 'global_connect'
     echo "drt::check_drc -output_file $work/reports/asap7/$unit/base/5_import_drc.rpt"
     echo 'puts "finish_route: [finish_route] violations left"'
     echo "write_db $results/5_2_route.odb"
