@@ -40,7 +40,7 @@ This is release 1.0 of the block. It contains:
   synthesis, layout and the gate-level checks below.
 
 No known issue of this release corrupts data or hangs the block. The layout
-of two units is not finished, and some latencies exceed the specification's
+of the datapath is not finished, and some latencies exceed the specification's
 bound where slots complete faster than the single result port can send their
 results (see the known issues).
 
@@ -165,11 +165,11 @@ clocks, before placement). The worst path runs from the head fields of the
 two ingress lanes through the pass choice.
 
 `make pnr` lays the units out one at a time, two of them at reduced sizes (see
-`syn/README.rst`). Six units pass every check at 400 MHz: setup and hold at the
+`syn/README.rst`). Seven units pass every check at 400 MHz: setup and hold at the
 slow and fast corners, every net routed, no DRC violation, and the routed
-netlist proved equal to the RTL. The egress passes these too but fails the
-supply-pin check, and the datapath did not finish detailed routing (see the
-known issues).
+netlist proved equal to the RTL, the egress once its steps after routing had
+been run again with the supply-pin fix. The datapath did not finish detailed
+routing (see the known issues).
 
 `make coverage` counts only passing tests and the RTL without its checkers,
 with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
@@ -199,15 +199,14 @@ protocol models.
   queue takes the whole burst, so the lanes never stall, and the last results
   of `burst` wait up to 486 cycles (128). No single result port of this width
   can send them faster.
-- Layout of the datapath and the egress: the datapath met setup and hold
-  after global routing (24 ps of worst setup slack at the slow corner), but
-  its detailed routing was stopped in both runs with 29,274 violations at
-  best, so its timing after layout is not known. The egress, in its third
-  run, routed with no violation, met setup and hold at both corners (54 ps,
-  274 ps, hold 1 ps) and was proved equal to its RTL, but the final check
-  finds 166,326 cell supply pins on no net after the routed layout came back
-  from the router as DEF, so `make pnr` fails it. `syn/README.rst` gives every
-  run. The block's layout is therefore not signed off.
+- Layout of the datapath: it met setup and hold after global routing (24 ps
+  of worst setup slack at the slow corner), but its detailed routing was
+  stopped in both runs, with 29,274 violations at best, so its timing after
+  layout is not known and the block's layout is not signed off. The egress
+  needed three runs. Its last routed cleanly in 32 rounds, and its steps after
+  routing had to be run again once the router's DEF was found to leave the
+  cells' supply pins on no net, which `make pnr` now mends. `syn/README.rst`
+  gives every run.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The pass choice runs from the ingress head
   registers through the scheduler and the egress busy lookup back to the
