@@ -205,7 +205,8 @@ protocol models.
   layout is not known and the block's layout is not signed off. The egress
   needed three runs. Its last routed cleanly in 32 rounds, and its steps after
   routing had to be run again once the router's DEF was found to leave the
-  cells' supply pins on no net, which `make pnr` now mends. `syn/README.rst`
+  cells' supply pins on no net, which `make pnr` now mends. A whole run of
+  `make pnr` on the egress with that mend has not been made. `syn/README.rst`
   gives every run.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The pass choice runs from the ingress head
