@@ -1,5 +1,6 @@
 rtl/macros/fakeregfile_128x64.sv
 rtl/ctrl/ina_ctrl_counter_chk.sv
+rtl/commit/ina_commit_reference_chk.sv
 rtl/common/ina_shift_queue_chk.sv
 rtl/fp/ina_fp32_add_chk.sv
 rtl/fp/ina_fp32_twosum_chk.sv

@@ -6,6 +6,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module ina_formal_forward
   import ina_pkg::*;
+  import ina_commit_reference_chk::*;
 #(
   // These shadow the package sizes on purpose, as in the commit unit
   /* verilator lint_off VARHIDDEN */
@@ -53,11 +54,9 @@ module ina_formal_forward
   logic            [    SEQ_W-1:0]                  window;
   logic            [   SLOT_W-1:0]                  slot;
   ina_slot_entry_t                                  entry;
-  logic            [    SEQ_W-1:0]                  tag_diff;
-  logic            [    SEQ_W-1:0]                  start_diff;
   logic            [   MASK_W-1:0]                  rank_bit;
+  reference_class_t                                 expected;
   ina_class_e                                       expected_class;
-  logic                                             expected_new_generation;
   ina_slot_entry_t                                  expected_entry;
   logic            [  COUNT_W-1:0]                  expected_count;
   logic                                             expected_complete;
@@ -129,11 +128,9 @@ module ina_formal_forward
   // Classification, one commit at a time. The reference takes each commit at
   // its verdict with no pipeline, so back-to-back commits on one slot agree
   // with it only if the forward works.
-  assign window     = SEQ_W'(1) << cfg.log2_window;
-  assign slot       = cfg.base + SLOT_W'(request.seq & (window - SEQ_W'(1)));
-  assign tag_diff   = request.seq - entry.tag;
-  assign start_diff = request.seq - cfg.start;
-  assign rank_bit   = MASK_W'(1) << request.rank;
+  assign window   = SEQ_W'(1) << cfg.log2_window;
+  assign slot     = cfg.base + SLOT_W'(request.seq & (window - SEQ_W'(1)));
+  assign rank_bit = MASK_W'(1) << request.rank;
 
   always_comb begin
     entry = '0;
@@ -144,57 +141,13 @@ module ina_formal_forward
     end
   end
 
-  always_comb begin
-    expected_class          = CLASS_INACTIVE;
-    expected_new_generation = 1'b0;
-    if (request_known && active_seen) begin
-      if ((cfg.mask & rank_bit) == '0) begin
-        expected_class = CLASS_RANK;
-      end else if (entry.state == SLOT_FRESH) begin
-        if (start_diff < window) begin
-          expected_class          = CLASS_NEW;
-          expected_new_generation = 1'b1;
-        end else begin
-          expected_class = start_diff[SEQ_W-1] ? CLASS_STALE : CLASS_TOO_NEW;
-        end
-      end else if (entry.state == SLOT_ACTIVE) begin
-        if (tag_diff == '0) begin
-          expected_class = ((entry.bitmap & rank_bit) != '0) ? CLASS_DUPLICATE : CLASS_NEW;
-        end else if ((tag_diff == '0 - window) && entry.prev_held) begin
-          expected_class = CLASS_RETRANSMIT;
-        end else begin
-          expected_class = tag_diff[SEQ_W-1] ? CLASS_STALE : CLASS_TOO_NEW;
-        end
-      end else if (entry.state == SLOT_DONE) begin
-        if (tag_diff == '0) begin
-          expected_class = CLASS_RETRANSMIT;
-        end else if (tag_diff == window) begin
-          expected_class          = CLASS_NEW;
-          expected_new_generation = 1'b1;
-        end else begin
-          expected_class = tag_diff[SEQ_W-1] ? CLASS_STALE : CLASS_TOO_NEW;
-        end
-      end
-    end
-  end
+  assign expected       = reference_classify(request_known && active_seen, cfg, entry, request.seq, rank_bit);
+  assign expected_class = expected.verdict_class;
 
   // Entry after a new contribution
-  always_comb begin
-    if (expected_new_generation) begin
-      expected_entry.tag       = request.seq;
-      expected_entry.bitmap    = rank_bit;
-      expected_entry.prev_held = (entry.state == SLOT_DONE);
-      expected_count           = '0;
-    end else begin
-      expected_entry.tag       = entry.tag;
-      expected_entry.bitmap    = entry.bitmap | rank_bit;
-      expected_entry.prev_held = entry.prev_held;
-      expected_count           = entry.count;
-    end
-    expected_entry.count = expected_count + COUNT_W'(1);
-    expected_complete    = (expected_entry.bitmap == cfg.mask);
-    expected_entry.state = expected_complete ? SLOT_DONE : SLOT_ACTIVE;
-  end
+  assign expected_entry    = reference_update(entry, expected.new_generation, request.seq, rank_bit, cfg.mask);
+  assign expected_count    = expected_entry.count - COUNT_W'(1);
+  assign expected_complete = (expected_entry.state == SLOT_DONE);
 
   always_comb begin
     reference_next = reference_filled;

@@ -4,6 +4,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module ina_commit_state_chk
   import ina_pkg::*;
+  import ina_commit_reference_chk::*;
 #(
     // These shadow the package sizes on purpose, so that the formal build can
     // shrink the tables.
@@ -118,73 +119,70 @@ module ina_commit_state_chk
 
   // Flow view from the control port: owned from the setup answer to
   // teardown-done, active from the setup answer to the teardown answer
-  ina_op_req_t                                        op_accepted_q;
-  logic                                               op_accept;
-  logic                                               setup_done;
-  logic                                               teardown_taken;
-  logic            [  NUM_FLOWS-1:0]                  view_active;
-  logic            [  NUM_FLOWS-1:0]                  view_active_q;
-  logic            [  NUM_FLOWS-1:0]                  view_owned_q;
-  ina_flow_cfg_t   [  NUM_FLOWS-1:0]                  view_cfg_q;
-  logic            [  NUM_FLOWS-1:0]                  view_active_seen_q      [READ_TO_VERDICT];
+  ina_op_req_t                                         op_accepted_q;
+  logic                                                op_accept;
+  logic                                                setup_done;
+  logic                                                teardown_taken;
+  logic             [  NUM_FLOWS-1:0]                  view_active;
+  logic             [  NUM_FLOWS-1:0]                  view_active_q;
+  logic             [  NUM_FLOWS-1:0]                  view_owned_q;
+  ina_flow_cfg_t    [  NUM_FLOWS-1:0]                  view_cfg_q;
+  logic             [  NUM_FLOWS-1:0]                  view_active_seen_q  [READ_TO_VERDICT];
 
   // Owners by slot, in the view and in the table
-  logic            [  NUM_SLOTS-1:0]                  view_slot_owned;
-  logic            [  NUM_SLOTS-1:0][     FLOW_W-1:0] view_slot_owner;
-  logic            [  NUM_SLOTS-1:0]                  table_slot_owned;
-  logic            [  NUM_SLOTS-1:0][     FLOW_W-1:0] table_slot_owner;
-  logic                                               table_overlap;
+  logic             [  NUM_SLOTS-1:0]                  view_slot_owned;
+  logic             [  NUM_SLOTS-1:0][     FLOW_W-1:0] view_slot_owner;
+  logic             [  NUM_SLOTS-1:0]                  table_slot_owned;
+  logic             [  NUM_SLOTS-1:0][     FLOW_W-1:0] table_slot_owner;
+  logic                                                table_overlap;
 
   // Requests and verdicts
-  ina_commit_req_t [  NUM_LANES-1:0][NUM_ENTRIES-1:0] request_q;
-  logic            [  NUM_LANES-1:0][NUM_ENTRIES-1:0] entry_pending_q;
-  logic            [IN_FLIGHT_W-1:0]                  in_flight_q;
-  logic                                               verdict_any;
-  logic            [     LANE_W-1:0]                  verdict_lane;
-  ina_verdict_t                                       verdict;
-  ina_commit_req_t                                    request;
-  ina_flow_cfg_t                                      request_cfg;
-  logic                                               request_active_seen;
-  logic            [     SLOT_W-1:0]                  request_slot;
-  logic            [     MASK_W-1:0]                  request_rank_bit;
-  ina_slot_entry_t                                    verdict_entry;
+  ina_commit_req_t  [  NUM_LANES-1:0][NUM_ENTRIES-1:0] request_q;
+  logic             [  NUM_LANES-1:0][NUM_ENTRIES-1:0] entry_pending_q;
+  logic             [IN_FLIGHT_W-1:0]                  in_flight_q;
+  logic                                                verdict_any;
+  logic             [     LANE_W-1:0]                  verdict_lane;
+  ina_verdict_t                                        verdict;
+  ina_commit_req_t                                     request;
+  ina_flow_cfg_t                                       request_cfg;
+  logic                                                request_active_seen;
+  logic             [     SLOT_W-1:0]                  request_slot;
+  logic             [     MASK_W-1:0]                  request_rank_bit;
+  ina_slot_entry_t                                     verdict_entry;
 
   // Applied ranks of each slot's latest generation
-  logic            [  NUM_SLOTS-1:0][     FLOW_W-1:0] shadow_flow_q;
-  logic            [  NUM_SLOTS-1:0][      SEQ_W-1:0] shadow_seq_q;
-  logic            [  NUM_SLOTS-1:0][     MASK_W-1:0] shadow_ranks_q;
-  logic            [  NUM_SLOTS-1:0]                  shadow_held;
+  logic             [  NUM_SLOTS-1:0][     FLOW_W-1:0] shadow_flow_q;
+  logic             [  NUM_SLOTS-1:0][      SEQ_W-1:0] shadow_seq_q;
+  logic             [  NUM_SLOTS-1:0][     MASK_W-1:0] shadow_ranks_q;
+  logic             [  NUM_SLOTS-1:0]                  shadow_held;
 
   // One-at-a-time reference of the slot table
-  ina_slot_entry_t [  NUM_SLOTS-1:0]                  reference_q;
-  ina_slot_entry_t [  NUM_SLOTS-1:0]                  reference_filled;
-  ina_slot_entry_t [  NUM_SLOTS-1:0]                  reference_next;
-  slot_set_t                                          setup_slots;
-  slot_set_t                                          release_slots;
-  ina_flow_cfg_t                                      release_cfg;
-  logic            [      SEQ_W-1:0]                  window;
-  ina_slot_entry_t                                    reference_entry;
-  logic            [      SEQ_W-1:0]                  tag_diff;
-  logic            [      SEQ_W-1:0]                  start_diff;
-  ina_class_e                                         expected_class;
-  logic                                               expected_new_generation;
-  ina_slot_entry_t                                    expected_entry;
-  logic            [    COUNT_W-1:0]                  expected_count;
-  logic                                               expected_complete;
-  ina_drop_e                                          expected_drop;
+  ina_slot_entry_t  [  NUM_SLOTS-1:0]                  reference_q;
+  ina_slot_entry_t  [  NUM_SLOTS-1:0]                  reference_filled;
+  ina_slot_entry_t  [  NUM_SLOTS-1:0]                  reference_next;
+  slot_set_t                                           setup_slots;
+  slot_set_t                                           release_slots;
+  ina_flow_cfg_t                                       release_cfg;
+  ina_slot_entry_t                                     reference_entry;
+  reference_class_t                                    expected;
+  ina_class_e                                          expected_class;
+  ina_slot_entry_t                                     expected_entry;
+  logic             [    COUNT_W-1:0]                  expected_count;
+  logic                                                expected_complete;
+  ina_drop_e                                           expected_drop;
 
   // Walker and pipeline
-  logic                                               walk_flow_known;
-  ina_flow_state_e                                    walk_flow_state;
-  ina_flow_cfg_t                                      walk_cfg;
-  logic                                               walking;
-  logic                                               walk_loaded;
-  logic                                               walk_pipe_clear;
-  logic            [     STAGES-1:0]                  stage_valid;
-  logic            [     STAGES-1:0][     LANE_W-1:0] stage_lane;
-  logic            [     STAGES-1:0][    ENTRY_W-1:0] stage_entry;
-  logic                                               stages_pending;
-  logic                                               stages_unique;
+  logic                                                walk_flow_known;
+  ina_flow_state_e                                     walk_flow_state;
+  ina_flow_cfg_t                                       walk_cfg;
+  logic                                                walking;
+  logic                                                walk_loaded;
+  logic                                                walk_pipe_clear;
+  logic             [     STAGES-1:0]                  stage_valid;
+  logic             [     STAGES-1:0][     LANE_W-1:0] stage_lane;
+  logic             [     STAGES-1:0][    ENTRY_W-1:0] stage_entry;
+  logic                                                stages_pending;
+  logic                                                stages_unique;
 
   // Flow view
   assign op_accept = ctrl_commit_op_valid && commit_ctrl_op_ready;
@@ -380,44 +378,11 @@ module ina_commit_state_chk
 
   // Reference classification of the verdict's commit, with no pipeline. Back
   // to back commits on one slot agree with it only if the forward works.
-  assign window          = SEQ_W'(1'b1) << request_cfg.log2_window;
   assign reference_entry = reference_q[request_slot];
-  assign tag_diff        = request.seq - reference_entry.tag;
-  assign start_diff      = request.seq - request_cfg.start;
-
-  always_comb begin
-    expected_class          = CLASS_INACTIVE;
-    expected_new_generation = 1'b0;
-    if (request_active_seen) begin
-      if ((request_cfg.mask & request_rank_bit) == '0) begin
-        expected_class = CLASS_RANK;
-      end else if (reference_entry.state == SLOT_FRESH) begin
-        if (start_diff < window) begin
-          expected_class          = CLASS_NEW;
-          expected_new_generation = 1'b1;
-        end else begin
-          expected_class = start_diff[SEQ_W-1] ? CLASS_STALE : CLASS_TOO_NEW;
-        end
-      end else if (reference_entry.state == SLOT_ACTIVE) begin
-        if (tag_diff == '0) begin
-          expected_class = ((reference_entry.bitmap & request_rank_bit) != '0) ? CLASS_DUPLICATE : CLASS_NEW;
-        end else if ((tag_diff == '0 - window) && reference_entry.prev_held) begin
-          expected_class = CLASS_RETRANSMIT;
-        end else begin
-          expected_class = tag_diff[SEQ_W-1] ? CLASS_STALE : CLASS_TOO_NEW;
-        end
-      end else if (reference_entry.state == SLOT_DONE) begin
-        if (tag_diff == '0) begin
-          expected_class = CLASS_RETRANSMIT;
-        end else if (tag_diff == window) begin
-          expected_class          = CLASS_NEW;
-          expected_new_generation = 1'b1;
-        end else begin
-          expected_class = tag_diff[SEQ_W-1] ? CLASS_STALE : CLASS_TOO_NEW;
-        end
-      end
-    end
-  end
+  assign expected = reference_classify(
+      request_active_seen, request_cfg, reference_entry, request.seq, request_rank_bit
+  );
+  assign expected_class = expected.verdict_class;
 
   always_comb begin
     case (expected_class)
@@ -431,22 +396,11 @@ module ina_commit_state_chk
   end
 
   // Reference entry after a new contribution
-  always_comb begin
-    if (expected_new_generation) begin
-      expected_entry.tag       = request.seq;
-      expected_entry.bitmap    = request_rank_bit;
-      expected_entry.prev_held = (reference_entry.state == SLOT_DONE);
-      expected_count           = '0;
-    end else begin
-      expected_entry.tag       = reference_entry.tag;
-      expected_entry.bitmap    = reference_entry.bitmap | request_rank_bit;
-      expected_entry.prev_held = reference_entry.prev_held;
-      expected_count           = reference_entry.count;
-    end
-    expected_entry.count = expected_count + COUNT_W'(1'b1);
-    expected_complete    = (expected_entry.bitmap == request_cfg.mask);
-    expected_entry.state = expected_complete ? SLOT_DONE : SLOT_ACTIVE;
-  end
+  assign expected_entry = reference_update(
+      reference_entry, expected.new_generation, request.seq, request_rank_bit, request_cfg.mask
+  );
+  assign expected_count = expected_entry.count - COUNT_W'(1'b1);
+  assign expected_complete = (expected_entry.state == SLOT_DONE);
 
   always_comb begin
     reference_next = reference_filled;
