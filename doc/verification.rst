@@ -794,8 +794,10 @@ commit or one slot write at a time. The state checker ``ina_commit_state_chk``
 slots with every window from 2 to 64. It builds the same flow view as the
 harness from the answers of the control port, keeps a record of the requests
 by lane and entry, and keeps a one-at-a-time reference of the slot table like
-the ``forward`` harness. The proof jobs read neither checker, so these
-assertions are checked in simulation only. The last column of the table names
+the ``forward`` harness. Both take the reference's classification and entry
+update from one checker-side package, ``ina_commit_reference_chk``. The proof
+jobs read neither checker, so these assertions are checked in simulation
+only. The last column of the table names
 the assertions of both checkers and says where they differ from the proof. To
 see that each assertion of the state checker can fail, we broke the RTL line
 that it protects in a copy of the design, ran one test row on the copy and saw
