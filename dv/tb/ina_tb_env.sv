@@ -44,6 +44,19 @@ class ina_env;
     monitor.commit_listeners.push_back(coverage);
   endfunction
 
+  // Another generator in place of the default one, also as result listener
+  function void use_generator(ina_worker_generator replacement);
+    ina_packet_listener kept[$];
+    foreach (scoreboard.listeners[i]) begin
+      if (scoreboard.listeners[i] != generator.listener) kept.push_back(scoreboard.listeners[i]);
+    end
+    scoreboard.listeners = kept;
+    scoreboard.listeners.push_back(replacement.listener);
+    generator = replacement;
+    lanes[0].source = replacement;
+    lanes[1].source = replacement;
+  endfunction
+
   function void open_dump(string path);
     dump_file = $fopen(path, "w");
     if (dump_file == 0) begin

@@ -71,19 +71,14 @@ endclass
 
 // Lockstep workers that take turns by worker rather than by flow. Every ready
 // worker of every flow is equally likely to send next, so a flow's share of
-// the lanes grows with its group. The fault knobs of the base class are not
-// applied, because only fault-free lockstep traffic uses this choice.
+// the lanes grows with its group.
 class ina_worker_turn_generator extends ina_worker_generator;
-  virtual function ina_frame next_frame(int lane);
+  virtual function bit choose_worker(output ina_flow_workers workers, output int rank);
     int unsigned ready_total = 0;
     int unsigned pick;
-    ina_flow_workers workers;
-    ina_frame frame;
-    int rank;
 
-    if (!running) return null;
     foreach (flows[f]) ready_total += flows[f].ready.size();
-    if (ready_total == 0) return null;
+    if (ready_total == 0) return 0;
 
     // Walk the flows to the picked worker
     pick = $urandom % ready_total;
@@ -96,16 +91,7 @@ class ina_worker_turn_generator extends ina_worker_generator;
     end
     rank = workers.ready[pick];
     workers.ready.delete(pick);
-
-    frame = new(workers.flow, workers.next_seq[rank], rank);
-    values.fill(frame, workers.settings);
-    frame.reserved = {7{$urandom}};
-    workers.sent[workers.key(rank, frame.seq)] = frame;
-    workers.sent_at[workers.key(rank, frame.seq)] = tb_cycle;
-    workers.advance(rank);
-    contributions++;
-    if (contributions == budget) foreach (flows[f]) if (!flows[f].bounded) flows[f].bound_here();
-    return frame;
+    return 1;
   endfunction
 endclass
 
@@ -406,15 +392,7 @@ class ina_tests;
   // Swap in the generator that picks the next contribution by worker
   function void use_worker_turns();
     ina_worker_turn_generator turns = new();
-    ina_packet_listener kept[$];
-    foreach (env.scoreboard.listeners[i])
-    if (env.scoreboard.listeners[i] != env.generator.listener)
-      kept.push_back(env.scoreboard.listeners[i]);
-    env.scoreboard.listeners = kept;
-    env.scoreboard.listeners.push_back(turns.listener);
-    env.generator = turns;
-    env.lanes[0].source = turns;
-    env.lanes[1].source = turns;
+    env.use_generator(turns);
   endfunction
 
   // Counts and figures of a lockstep run

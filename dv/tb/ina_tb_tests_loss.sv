@@ -16,17 +16,9 @@ class ina_loss_tests extends ina_directed_tests;
   longint unsigned copies_sent;
 
   function new(ina_env environment);
-    ina_packet_listener kept[$];
     super.new(environment, 20000);
     generator = new();
-    foreach (env.scoreboard.listeners[i]) begin
-      if (env.scoreboard.listeners[i] != env.generator.listener) kept.push_back(env.scoreboard.listeners[i]);
-    end
-    env.scoreboard.listeners = kept;
-    env.scoreboard.listeners.push_back(generator.listener);
-    env.generator = generator;
-    env.lanes[0].source = generator;
-    env.lanes[1].source = generator;
+    env.use_generator(generator);
 
     ledger = new(env.model, env.scoreboard);
     ledger.generator = generator;

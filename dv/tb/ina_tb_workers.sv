@@ -163,11 +163,23 @@ class ina_worker_generator extends ina_frame_source;
     foreach (flows[f]) flows[f].bound_at(flows[f].settings.start + seq_t'(count));
   endfunction
 
-  virtual function ina_frame next_frame(int lane);
+  // A ready worker of a flow picked at random, taken off its flow's ready list
+  virtual function bit choose_worker(output ina_flow_workers workers, output int rank);
     int candidates[$];
+    int pick;
+
+    foreach (flows[f]) if (flows[f].ready.size() != 0) candidates.push_back(f);
+    if (candidates.size() == 0) return 0;
+    workers = flows[candidates[$urandom%candidates.size()]];
+    pick = $urandom % workers.ready.size();
+    rank = workers.ready[pick];
+    workers.ready.delete(pick);
+    return 1;
+  endfunction
+
+  virtual function ina_frame next_frame(int lane);
     ina_flow_workers workers;
     ina_frame frame;
-    int pick;
     int rank;
 
     if (!running) return null;
@@ -175,12 +187,7 @@ class ina_worker_generator extends ina_frame_source;
     if (extra.size() != 0) return extra.pop_front();
     if (malformed_percent != 0 && $urandom_range(99) < malformed_percent) return malformed_frame();
 
-    foreach (flows[f]) if (flows[f].ready.size() != 0) candidates.push_back(f);
-    if (candidates.size() == 0) return null;
-    workers = flows[candidates[$urandom%candidates.size()]];
-    pick = $urandom % workers.ready.size();
-    rank = workers.ready[pick];
-    workers.ready.delete(pick);
+    if (!choose_worker(workers, rank)) return null;
 
     frame = new(workers.flow, workers.next_seq[rank], rank);
     values.fill(frame, workers.settings);
