@@ -382,7 +382,8 @@ QP carries on. Otherwise the send side enters the error state, the work
 request that holds the PSN completes with ``CQE_READ_ERROR`` and every other
 outstanding one with ``CQE_FLUSHED``. Every entry to the send error state
 counts in ``CNT_SEND_ERROR``, sets the QP's send error bit and raises the
-interrupt. In the send error state nothing is sent for the QP.
+interrupt. In the send error state no new packet is chosen for the QP, and only
+packets whose payload read was already issued still leave.
 
 A work request completes with ``CQE_OK`` when ``snd_una`` has passed its last
 PSN and every payload read issued for it, retransmissions included, has
@@ -452,8 +453,9 @@ every per-PSN state cleared, the retry count zero and the last completed MSN
 ``0xFFFFFF``.
 
 Reset of a QP is accepted in any state. Its outstanding work requests are
-discarded with no completion, nothing more is sent for it, and packets and ACKs
-that arrive for it are dropped. The command is done once nothing of the QP is
+discarded with no completion, no new packet is chosen for it, and packets and
+ACKs that arrive for it are dropped. Packets of the QP whose payload read was
+already issued still leave on the transmit port. The command is done once nothing of the QP is
 in flight inside the block: no payload read, no packet in the transmit buffer,
 no write and no placement report. Completions of the QP that are already in
 the completion queue still leave. Other QPs run on throughout.
