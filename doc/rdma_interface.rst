@@ -142,17 +142,17 @@ A work request asks the block to write ``length`` bytes from host memory at
 immediate that the peer's host receives in its completion when ``kind`` is
 ``WR_WRITE_IMM``.
 
-============  =====  =========  ===========================================
-Field         Bits   Width      Meaning
-============  =====  =========  ===========================================
-qp            5:0    6          Local QP
-kind          6      1          0 WRITE, 1 WRITE with immediate
-wr_id         38:7   32         Returned in the send completion
-local_addr    102:39 64         Source address in host memory
-remote_addr   166:103 64        Destination address in the peer's memory
-length        197:167 31        Bytes, a multiple of 32, from 32 to 2^31 - 32
-immediate     229:198 32        Immediate of a WRITE with immediate
-============  =====  =========  ===========================================
+============  ========  ======  ==============================================
+Field         Bits      Width   Meaning
+============  ========  ======  ==============================================
+qp            5:0       6       Local QP
+kind          6         1       0 WRITE, 1 WRITE with immediate
+wr_id         38:7      32      Returned in the send completion
+local_addr    102:39    64      Source address in host memory
+remote_addr   166:103   64      Destination address in the peer's memory
+length        197:167   31      Bytes, a multiple of 32, from 32 to 2^31 - 32
+immediate     229:198   32      Immediate of a WRITE with immediate
+============  ========  ======  ==============================================
 
 Each QP holds up to eight work requests from posting until their completion
 has been queued. A work request is refused, with a send completion whose status
@@ -175,17 +175,17 @@ Every packet starts with a header beat. A data packet is the header beat
 followed by 1 to 32 payload beats. An ACK or NAK is a header beat alone. The
 low four bits of every header beat give the opcode:
 
-========  ===================  =============================================
-Opcode    Name                 Use
-========  ===================  =============================================
-0x0       ``OP_WRITE_FIRST``   First packet of a message of two or more
-0x1       ``OP_WRITE_MIDDLE``  Neither first nor last
-0x2       ``OP_WRITE_LAST``    Last packet, no immediate
-0x3       ``OP_WRITE_LAST_IMM`` Last packet, with immediate
-0x4       ``OP_WRITE_ONLY``    Message of one packet, no immediate
-0x5       ``OP_WRITE_ONLY_IMM`` Message of one packet, with immediate
-0x8       ``OP_ACK``           ACK or NAK, by syndrome
-========  ===================  =============================================
+======  ======================  ========================================
+Opcode  Name                    Use
+======  ======================  ========================================
+0x0     ``OP_WRITE_FIRST``      First packet of a message of two or more
+0x1     ``OP_WRITE_MIDDLE``     Neither first nor last
+0x2     ``OP_WRITE_LAST``       Last packet, no immediate
+0x3     ``OP_WRITE_LAST_IMM``   Last packet, with immediate
+0x4     ``OP_WRITE_ONLY``       Message of one packet, no immediate
+0x5     ``OP_WRITE_ONLY_IMM``   Message of one packet, with immediate
+0x8     ``OP_ACK``              ACK or NAK, by syndrome
+======  ======================  ========================================
 
 Data header beat:
 
@@ -470,45 +470,118 @@ read of an unmapped offset returns zero, and a write to one is ignored. Neither
 raises ``pslverr``. Every access completes in the cycle after its setup phase
 (``pready`` high in the first access cycle).
 
-===========  =====================  ====  ======================================
-Offset       Register               Type  Fields
-===========  =====================  ====  ======================================
-0x000        ``ID``                 RO    0x52444D41
-0x004        ``VERSION``            RO    0x00010000
-0x008        ``PARAMS``             RO    QPs [7:0] = 64, window [15:8] = 64,
-                                          send queue [23:16] = 8, completion
-                                          queue [31:24] = 16
-0x010        ``CFG_REMOTE_QPN``     RW    [23:0]
-0x014        ``CFG_SEND_PSN``       RW    [23:0]
-0x018        ``CFG_RECV_PSN``       RW    [23:0]
-0x01C        ``CFG_LOG2_WINDOW``    RW    [2:0], 1 to 6
-0x020        ``CFG_REGION_BASE_LO`` RW    [31:0]
-0x024        ``CFG_REGION_BASE_HI`` RW    [31:0]
-0x028        ``CFG_REGION_LIMIT_LO`` RW   [31:0], exclusive
-0x02C        ``CFG_REGION_LIMIT_HI`` RW   [31:0]
-0x030        ``CFG_TIMEOUT``        RW    [15:0], ticks
-0x034        ``CFG_RETRY_LIMIT``    RW    [2:0]
-0x040        ``CMD``                WO    QP [5:0], op [8] (0 setup, 1 reset)
-0x044        ``CMD_STATUS``         RO    busy [0], op [4], QP [13:8],
-                                          status [18:16] (0 OK, 1 ERR_STATE,
-                                          2 ERR_WINDOW)
-0x050        ``QP_READY_LO``, _HI   RO    one bit per QP set up and not reset
-0x058        ``SEND_ERROR_LO``, _HI RO    one bit per QP whose send side is in
-                                          error, cleared by its reset
-0x060        ``RECV_ERROR_LO``, _HI RO    one bit per QP whose receive side is
-                                          in error, cleared by its reset
-0x070        ``REORDER_THRESHOLD``  RW    [5:0], reset value 3
-0x074        ``ACK_COALESCE``       RW    [5:0], reset value 8, 0 off
-0x078        ``ACK_TIMEOUT``        RW    [15:0] ticks, reset value 4, 0 off
-0x07C        ``TICK_CYCLES``        RW    [15:0] cycles per tick, reset value
-                                          256, 0 read as 1
-0x080        ``INT_STATUS``         W1C   cmd done [0], send error [1],
-                                          receive error [2]
-0x084        ``INT_ENABLE``         RW    same bits
-0x088        ``CNT_CLEAR``          WO    bit *n* clears counter *n*
-0x100 + 4n   ``CNT`` *n*            RO    counter *n*, saturating at
-                                          0xFFFFFFFF
-===========  =====================  ====  ======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 6 50
+
+   * - Offset
+     - Register
+     - Type
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52444D41
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``PARAMS``
+     - RO
+     - QPs [7:0] = 64, window [15:8] = 64, send queue [23:16] = 8, completion queue [31:24] = 16
+   * - 0x010
+     - ``CFG_REMOTE_QPN``
+     - RW
+     - [23:0]
+   * - 0x014
+     - ``CFG_SEND_PSN``
+     - RW
+     - [23:0]
+   * - 0x018
+     - ``CFG_RECV_PSN``
+     - RW
+     - [23:0]
+   * - 0x01C
+     - ``CFG_LOG2_WINDOW``
+     - RW
+     - [2:0], 1 to 6
+   * - 0x020
+     - ``CFG_REGION_BASE_LO``
+     - RW
+     - [31:0]
+   * - 0x024
+     - ``CFG_REGION_BASE_HI``
+     - RW
+     - [31:0]
+   * - 0x028
+     - ``CFG_REGION_LIMIT_LO``
+     - RW
+     - [31:0], the limit is exclusive
+   * - 0x02C
+     - ``CFG_REGION_LIMIT_HI``
+     - RW
+     - [31:0]
+   * - 0x030
+     - ``CFG_TIMEOUT``
+     - RW
+     - [15:0], ticks
+   * - 0x034
+     - ``CFG_RETRY_LIMIT``
+     - RW
+     - [2:0]
+   * - 0x040
+     - ``CMD``
+     - WO
+     - QP [5:0], op [8] (0 setup, 1 reset)
+   * - 0x044
+     - ``CMD_STATUS``
+     - RO
+     - busy [0], op [4], QP [13:8], status [18:16] (0 OK, 1 ERR_STATE, 2 ERR_WINDOW)
+   * - 0x050, 0x054
+     - ``QP_READY_LO``, ``QP_READY_HI``
+     - RO
+     - one bit per QP that is set up and not reset
+   * - 0x058, 0x05C
+     - ``SEND_ERROR_LO``, ``SEND_ERROR_HI``
+     - RO
+     - one bit per QP whose send side is in error, cleared by its reset
+   * - 0x060, 0x064
+     - ``RECV_ERROR_LO``, ``RECV_ERROR_HI``
+     - RO
+     - one bit per QP whose receive side is in error, cleared by its reset
+   * - 0x070
+     - ``REORDER_THRESHOLD``
+     - RW
+     - [5:0], reset value 3
+   * - 0x074
+     - ``ACK_COALESCE``
+     - RW
+     - [5:0], reset value 8, 0 is off
+   * - 0x078
+     - ``ACK_TIMEOUT``
+     - RW
+     - [15:0] ticks, reset value 4, 0 is off
+   * - 0x07C
+     - ``TICK_CYCLES``
+     - RW
+     - [15:0] cycles per tick, reset value 256, 0 is read as 1
+   * - 0x080
+     - ``INT_STATUS``
+     - W1C
+     - command done [0], send error [1], receive error [2]
+   * - 0x084
+     - ``INT_ENABLE``
+     - RW
+     - the bits of ``INT_STATUS``
+   * - 0x088
+     - ``CNT_CLEAR``
+     - WO
+     - bit *n* clears counter *n*
+   * - 0x100 + 4 *n*
+     - ``CNT`` *n*
+     - RO
+     - counter *n*, saturating at 0xFFFFFFFF
 
 ``irq`` is high while any bit of ``INT_STATUS`` is set together with its
 ``INT_ENABLE`` bit.
