@@ -460,12 +460,16 @@ in flight inside the block: no payload read, no packet in the transmit buffer,
 no write and no placement report. Completions of the QP that are already in
 the completion queue still leave. Other QPs run on throughout.
 
-Both setup and reset set ``INT_CMD_DONE`` when done.
+Both setup and reset set ``INT_CMD_DONE`` when done, and so does a refused
+setup. A QP's ``QP_READY`` bit clears when its reset starts, and its error
+bits clear when the reset is done.
 
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned offsets of the APB4 port. A
+Registers are 32 bits wide at 4-byte aligned offsets of the APB4 port. The
+byte strobes select the bytes that a write changes, and a write to ``CMD``
+takes the bytes that it leaves out as zero. A
 read of an unmapped offset returns zero, and a write to one is ignored. Neither
 raises ``pslverr``. Every access completes in the cycle after its setup phase
 (``pready`` high in the first access cycle).
@@ -565,7 +569,7 @@ raises ``pslverr``. Every access completes in the cycle after its setup phase
    * - 0x07C
      - ``TICK_CYCLES``
      - RW
-     - [15:0] cycles per tick, reset value 256, 0 is read as 1
+     - [15:0] cycles per tick, reset value 256, 0 is taken as 1
    * - 0x080
      - ``INT_STATUS``
      - W1C
