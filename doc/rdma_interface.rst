@@ -159,9 +159,13 @@ has been queued. A work request is refused, with a send completion whose status
 gives the reason, when its QP is not ready (``CQE_REFUSED_STATE``), when the
 QP already holds eight (``CQE_REFUSED_FULL``), or when its length is zero or
 not a multiple of 32 or either address is not a multiple of 32
-(``CQE_REFUSED_INVALID``). A refusal is queued at once and is outside the
-completion order of its QP, so it can leave ahead of completions of work
-requests posted earlier.
+(``CQE_REFUSED_INVALID``). When several reasons hold, the first in this list
+gives the status. A QP is ready from its setup until its reset starts or its
+send side enters the error state. A refusal is queued at once and is outside
+the completion order of its QP, so it can leave ahead of completions of work
+requests posted earlier. A work request's send-queue entry is freed when its
+completion is queued, so a post is certain to find room once the completion of
+an earlier work request of its QP has left the completion port.
 
 ``s_wr_ready`` is low while the completion queue has no free credit (see
 Completions), and for the cycles in which the requester's pipeline takes
@@ -205,7 +209,7 @@ pay_length    186:176    11      Payload bytes, a multiple of 32, 32 to 1,024
 reserved      191:187    5       Sent as zero, ignored
 msg_length    222:192    31      Bytes of the message
 reserved      223        1       Sent as zero, ignored
-immediate     255:224    32      Immediate, in every packet of a message with one
+immediate     255:224    32      Immediate of a message with one, else zero
 ============  =========  ======  ===============================================
 
 ACK and NAK header beat:
@@ -239,7 +243,8 @@ and is read from ``local_addr + 1024 k``. A message of one packet uses an ONLY
 opcode, a longer one FIRST, then MIDDLE, then LAST. The opcodes with
 immediate are used for WRITE with immediate, whose immediate every packet of
 the message carries. The last packet of every message has ``ack_req`` set,
-and no other packet.
+and no other packet. A packet sent again is identical to its first
+transmission.
 
 Messages of a QP are numbered from 0 after its setup, in posting order, and
 every packet carries its message's MSN. The first PSN of a QP is the send PSN
@@ -254,8 +259,8 @@ other than its counter, when:
 - ``tuser`` is set with ``tlast`` (``CNT_DROP_BAD``);
 - its opcode is none of the seven above, an ACK frame has more than one beat,
   a data frame's ``pay_length`` is zero, above 1,024 or not a multiple of 32,
-  or a data frame's beat count is not ``1 + pay_length / 32``
-  (``CNT_DROP_MALFORMED``);
+  a data frame's beat count is not ``1 + pay_length / 32``, or an ACK frame's
+  syndrome is above 3 (``CNT_DROP_MALFORMED``);
 - its ``dest_qpn`` is 64 or more (``CNT_DROP_UNKNOWN_QP``).
 
 The first that applies gives the counter. Good ACK frames go to the
@@ -269,7 +274,7 @@ follows:
 ====================================  ===================================  ===================
 Case                                  Outcome                              Counter
 ====================================  ===================================  ===================
-QP not ready (reset or being reset)   dropped, no ACK                      ``CNT_DROP_QP_STATE``
+QP in reset or being reset           dropped, no ACK                      ``CNT_DROP_QP_STATE``
 receive side in error                 dropped, NAK due                     ``CNT_DROP_ERROR_STATE``
 0 <= d < W, not seen                  accepted, checked, written           none
 0 <= d < W, seen, not placed          dropped, no ACK                      ``CNT_DROP_DUPLICATE``
@@ -351,7 +356,7 @@ and no SACK bit stands for a PSN at or beyond ``snd_nxt``. It moves
 ``snd_una`` to ``cum_psn``, marks every SACKed PSN acknowledged, and marks lost
 every PSN still in flight (first transmission) that lies at least
 ``reorder_threshold`` PSNs below the highest PSN that the ACK acknowledges
-(``cum_psn - 1`` or its highest SACK bit). Retransmitted PSNs are marked lost
+(``cum_psn - 1``, or ``cum_psn`` for a held ACK, or its highest SACK bit). Retransmitted PSNs are marked lost
 only by the timer. A held ACK is valid when ``cum_psn`` lies in
 ``[snd_una, snd_nxt)``. It does the same as an ACK and also marks ``cum_psn``
 acknowledged without moving ``snd_una`` past it, restarts the timer and clears
@@ -363,14 +368,17 @@ A NAK first acts as an ACK for its ``cum_psn``, when that is valid. Then the
 send side of the QP enters the error state: in posting order, the work request
 that holds ``nak_psn`` completes with ``CQE_REMOTE_ACCESS`` or
 ``CQE_REMOTE_INVALID`` and every other outstanding work request with
-``CQE_FLUSHED``.
+``CQE_FLUSHED``. Work requests whose last PSN is below the new ``snd_una``
+complete with ``CQE_OK`` ahead of them, as after an ACK.
 
 The retransmission timer of a QP runs while ``snd_una != snd_nxt``. It starts
 when the first packet is sent into an empty window, and restarts whenever
 ``snd_una`` advances or a valid held ACK arrives. When it expires after the
 QP's timeout (in ticks), every PSN of ``[snd_una, snd_nxt)`` that is not
 acknowledged is marked lost, the retry count rises and the timer restarts. An
-expiry counts in ``CNT_TIMEOUT``. An ACK that arrives just before an expiry
+expiry counts in ``CNT_TIMEOUT`` when it takes effect, which is whenever it
+finds the QP ready with ``snd_una != snd_nxt`` and the timer not restarted
+since, even if no PSN was left to mark. An ACK that arrives just before an expiry
 cancels it. The retry count clears when ``snd_una`` advances. When the count
 would pass the QP's retry limit, the send side enters the error state instead,
 and in posting order the oldest outstanding work request completes with
@@ -598,7 +606,7 @@ n    Counter                     Counts
 0    ``CNT_DROP_BAD``            Frames flagged bad at ``tlast``
 1    ``CNT_DROP_MALFORMED``      Malformed frames
 2    ``CNT_DROP_UNKNOWN_QP``     Frames for a QP number of 64 or more
-3    ``CNT_DROP_QP_STATE``       Data packets for a QP that is not ready
+3    ``CNT_DROP_QP_STATE``       Data packets for a QP in reset
 4    ``CNT_DROP_DUPLICATE``      Duplicate data packets
 5    ``CNT_DROP_TOO_NEW``        Data packets beyond the window
 6    ``CNT_DROP_STALE``          Data packets below the window's duplicates

@@ -140,7 +140,8 @@ module ina_rdma_rx
   assign beat_ack_header  = ina_rdma_ack_hdr_t'(s_axis_rx_tdata);
 
   always_comb begin
-    beat_info.is_ack  = (beat_data_header.opcode == OP_ACK);
+    beat_info.is_ack  = (beat_ack_header.opcode == OP_ACK)
+        && (beat_ack_header.syndrome <= SYN_NAK_INVALID);
     beat_info.is_data = 1'b0;
     case (beat_data_header.opcode)
       OP_WRITE_FIRST, OP_WRITE_MIDDLE, OP_WRITE_LAST, OP_WRITE_LAST_IMM, OP_WRITE_ONLY,
