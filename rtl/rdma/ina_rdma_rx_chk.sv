@@ -91,7 +91,7 @@ module ina_rdma_rx_chk
   // Reference frame check
   always_comb begin
     frame_is_ack = (frame_header.opcode == OP_ACK)
-        && (ina_rdma_ack_hdr_t'(frame_header).syndrome <= SYN_NAK_INVALID);
+        && (frame_header[7:4] <= 4'(SYN_NAK_INVALID));
     frame_is_data = (frame_header.opcode inside {OP_WRITE_FIRST, OP_WRITE_MIDDLE, OP_WRITE_LAST,
         OP_WRITE_LAST_IMM, OP_WRITE_ONLY, OP_WRITE_ONLY_IMM});
     frame_malformed = !(frame_is_ack || frame_is_data) || (frame_is_ack && in_frame)
