@@ -48,6 +48,8 @@ module ina_rdma_ctrl
     output logic               [ TIMEOUT_W-1:0] ctrl_timers_cfg_timeout,
     // Completions
     output logic                                ctrl_req_credit_ok,
+    input  logic                                req_ctrl_credit_reserve,
+    input  logic                                req_ctrl_credit_release,
     output logic                                ctrl_resp_credit_ok,
     input  logic                                req_ctrl_cqe_valid,
     input  ina_rdma_cqe_t                       req_ctrl_cqe,
@@ -473,17 +475,19 @@ module ina_rdma_ctrl
 
   // Completions
   ina_rdma_ctrl_cq u_cq (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .req_ctrl_cqe_valid (req_ctrl_cqe_valid),
-      .req_ctrl_cqe       (req_ctrl_cqe),
-      .resp_ctrl_cqe_valid(resp_ctrl_cqe_valid),
-      .resp_ctrl_cqe      (resp_ctrl_cqe),
-      .ctrl_req_credit_ok (ctrl_req_credit_ok),
-      .ctrl_resp_credit_ok(ctrl_resp_credit_ok),
-      .m_cqe_valid        (m_cqe_valid),
-      .m_cqe_ready        (m_cqe_ready),
-      .m_cqe_data         (m_cqe_data)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .req_ctrl_credit_reserve(req_ctrl_credit_reserve),
+      .req_ctrl_credit_release(req_ctrl_credit_release),
+      .req_ctrl_cqe_valid     (req_ctrl_cqe_valid),
+      .req_ctrl_cqe           (req_ctrl_cqe),
+      .resp_ctrl_cqe_valid    (resp_ctrl_cqe_valid),
+      .resp_ctrl_cqe          (resp_ctrl_cqe),
+      .ctrl_req_credit_ok     (ctrl_req_credit_ok),
+      .ctrl_resp_credit_ok    (ctrl_resp_credit_ok),
+      .m_cqe_valid            (m_cqe_valid),
+      .m_cqe_ready            (m_cqe_ready),
+      .m_cqe_data             (m_cqe_data)
   );
 
   // Interrupt

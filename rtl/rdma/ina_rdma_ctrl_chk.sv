@@ -27,6 +27,8 @@ module ina_rdma_ctrl_chk
     input logic                                               ctrl_timers_cfg_valid,
     input logic             [        QP_W-1:0]                ctrl_timers_cfg_qp,
     input logic                                               ctrl_req_credit_ok,
+    input logic                                               req_ctrl_credit_reserve,
+    input logic                                               req_ctrl_credit_release,
     input logic                                               ctrl_resp_credit_ok,
     input logic                                               req_ctrl_cqe_valid,
     input ina_rdma_cqe_t                                      req_ctrl_cqe,
@@ -81,10 +83,11 @@ module ina_rdma_ctrl_chk
   logic                                               quiet_prev_q;
 
   // Completion order
-  ina_rdma_cqe_t                                      model_entry_q  [MODEL_DEPTH];
+  ina_rdma_cqe_t                                      model_entry_q    [MODEL_DEPTH];
   int unsigned                                        model_write_q;
   int unsigned                                        model_read_q;
   int unsigned                                        model_count_q;
+  int unsigned                                        model_reserved_q;
   int unsigned                                        push_count;
   int unsigned                                        staged_count_q;
   logic                                               pop;
@@ -142,7 +145,8 @@ module ina_rdma_ctrl_chk
   assign pop = m_cqe_valid && m_cqe_ready;
   assign push_count = 32'(req_ctrl_cqe_valid) + 32'(resp_ctrl_cqe_valid);
   assign model_head = model_entry_q[model_read_q];
-  assign count_after = model_count_q + push_count - 32'(pop);
+  assign count_after = model_count_q + model_reserved_q + push_count - 32'(pop)
+      + 32'(req_ctrl_credit_reserve) - 32'(req_ctrl_credit_release);
   assign single_credit = ctrl_req_credit_ok != ctrl_resp_credit_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,11 +161,14 @@ module ina_rdma_ctrl_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_write_q  <= 0;
-      model_read_q   <= 0;
-      model_count_q  <= 0;
+      model_write_q <= 0;
+      model_read_q <= 0;
+      model_count_q <= 0;
+      model_reserved_q <= 0;
       staged_count_q <= 0;
     end else begin
+      model_reserved_q <= model_reserved_q + 32'(req_ctrl_credit_reserve)
+          - 32'(req_ctrl_credit_release);
       staged_count_q <= push_count;
       if (req_ctrl_cqe_valid) begin
         model_entry_q[model_write_q] <= req_ctrl_cqe;
@@ -319,13 +326,23 @@ module ina_rdma_ctrl_chk
 
   // Completion credits
   a_req_push_with_credit :
-  assert property (req_ctrl_cqe_valid |-> ctrl_req_credit_ok);
+  assert property (req_ctrl_cqe_valid && !req_ctrl_credit_release |-> ctrl_req_credit_ok);
+
+  a_req_reserve_with_credit :
+  assert property (req_ctrl_credit_reserve |-> ctrl_req_credit_ok);
+
+  a_req_one_take :
+  assert property (!(req_ctrl_credit_reserve && req_ctrl_cqe_valid && !req_ctrl_credit_release));
+
+  a_release_reserved :
+  assert property (req_ctrl_credit_release |-> model_reserved_q > 0);
 
   a_resp_push_with_credit :
   assert property (resp_ctrl_cqe_valid |-> ctrl_resp_credit_ok);
 
   a_credits_within_room :
-  assert property (32'(ctrl_req_credit_ok) + 32'(ctrl_resp_credit_ok) + model_count_q <= CQ_DEPTH);
+  assert property (32'(ctrl_req_credit_ok) + 32'(ctrl_resp_credit_ok) + model_count_q
+      + model_reserved_q <= CQ_DEPTH);
 
   a_no_overflow :
   assert property (model_count_q <= CQ_DEPTH);
@@ -391,52 +408,54 @@ endmodule
 bind ina_rdma_ctrl ina_rdma_ctrl_chk #(
     .INT_W(INT_W)
 ) u_ctrl_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .psel                 (psel),
-    .penable              (penable),
-    .pwrite               (pwrite),
-    .paddr                (paddr),
-    .pwdata               (pwdata),
-    .pstrb                (pstrb),
-    .pprot                (pprot),
-    .pready               (pready),
-    .prdata               (prdata),
-    .pslverr              (pslverr),
-    .irq                  (irq),
-    .ctrl_pipes_cmd       (ctrl_pipes_cmd),
-    .ctrl_req_cmd_valid   (ctrl_req_cmd_valid),
-    .req_ctrl_cmd_ready   (req_ctrl_cmd_ready),
-    .ctrl_resp_cmd_valid  (ctrl_resp_cmd_valid),
-    .resp_ctrl_cmd_ready  (resp_ctrl_cmd_ready),
-    .req_ctrl_quiet       (req_ctrl_quiet),
-    .resp_ctrl_quiet      (resp_ctrl_quiet),
-    .ctrl_timers_cfg_valid(ctrl_timers_cfg_valid),
-    .ctrl_timers_cfg_qp   (ctrl_timers_cfg_qp),
-    .ctrl_req_credit_ok   (ctrl_req_credit_ok),
-    .ctrl_resp_credit_ok  (ctrl_resp_credit_ok),
-    .req_ctrl_cqe_valid   (req_ctrl_cqe_valid),
-    .req_ctrl_cqe         (req_ctrl_cqe),
-    .resp_ctrl_cqe_valid  (resp_ctrl_cqe_valid),
-    .resp_ctrl_cqe        (resp_ctrl_cqe),
-    .m_cqe_valid          (m_cqe_valid),
-    .m_cqe_ready          (m_cqe_ready),
-    .m_cqe_data           (m_cqe_data),
-    .req_ctrl_error_valid (req_ctrl_error_valid),
-    .req_ctrl_error_qp    (req_ctrl_error_qp),
-    .resp_ctrl_error_valid(resp_ctrl_error_valid),
-    .resp_ctrl_error_qp   (resp_ctrl_error_qp),
-    .rx_ctrl_events       (rx_ctrl_events),
-    .resp_ctrl_events     (resp_ctrl_events),
-    .req_ctrl_events      (req_ctrl_events),
-    .tx_ctrl_events       (tx_ctrl_events),
-    .cmd_busy             (cmd_ctrl_busy),
-    .cmd_done             (cmd_ctrl_done),
-    .qp_ready             (cmd_ctrl_qp_ready),
-    .send_error           (cmd_ctrl_send_error),
-    .recv_error           (cmd_ctrl_recv_error),
-    .int_status_q         (int_status_q),
-    .int_enable_q         (int_enable_q),
-    .counter_clear        (ctrl_counters_clear),
-    .counter_value        (counters_ctrl_value)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .psel                   (psel),
+    .penable                (penable),
+    .pwrite                 (pwrite),
+    .paddr                  (paddr),
+    .pwdata                 (pwdata),
+    .pstrb                  (pstrb),
+    .pprot                  (pprot),
+    .pready                 (pready),
+    .prdata                 (prdata),
+    .pslverr                (pslverr),
+    .irq                    (irq),
+    .ctrl_pipes_cmd         (ctrl_pipes_cmd),
+    .ctrl_req_cmd_valid     (ctrl_req_cmd_valid),
+    .req_ctrl_cmd_ready     (req_ctrl_cmd_ready),
+    .ctrl_resp_cmd_valid    (ctrl_resp_cmd_valid),
+    .resp_ctrl_cmd_ready    (resp_ctrl_cmd_ready),
+    .req_ctrl_quiet         (req_ctrl_quiet),
+    .resp_ctrl_quiet        (resp_ctrl_quiet),
+    .ctrl_timers_cfg_valid  (ctrl_timers_cfg_valid),
+    .ctrl_timers_cfg_qp     (ctrl_timers_cfg_qp),
+    .ctrl_req_credit_ok     (ctrl_req_credit_ok),
+    .req_ctrl_credit_reserve(req_ctrl_credit_reserve),
+    .req_ctrl_credit_release(req_ctrl_credit_release),
+    .ctrl_resp_credit_ok    (ctrl_resp_credit_ok),
+    .req_ctrl_cqe_valid     (req_ctrl_cqe_valid),
+    .req_ctrl_cqe           (req_ctrl_cqe),
+    .resp_ctrl_cqe_valid    (resp_ctrl_cqe_valid),
+    .resp_ctrl_cqe          (resp_ctrl_cqe),
+    .m_cqe_valid            (m_cqe_valid),
+    .m_cqe_ready            (m_cqe_ready),
+    .m_cqe_data             (m_cqe_data),
+    .req_ctrl_error_valid   (req_ctrl_error_valid),
+    .req_ctrl_error_qp      (req_ctrl_error_qp),
+    .resp_ctrl_error_valid  (resp_ctrl_error_valid),
+    .resp_ctrl_error_qp     (resp_ctrl_error_qp),
+    .rx_ctrl_events         (rx_ctrl_events),
+    .resp_ctrl_events       (resp_ctrl_events),
+    .req_ctrl_events        (req_ctrl_events),
+    .tx_ctrl_events         (tx_ctrl_events),
+    .cmd_busy               (cmd_ctrl_busy),
+    .cmd_done               (cmd_ctrl_done),
+    .qp_ready               (cmd_ctrl_qp_ready),
+    .send_error             (cmd_ctrl_send_error),
+    .recv_error             (cmd_ctrl_recv_error),
+    .int_status_q           (int_status_q),
+    .int_enable_q           (int_enable_q),
+    .counter_clear          (ctrl_counters_clear),
+    .counter_value          (counters_ctrl_value)
 );

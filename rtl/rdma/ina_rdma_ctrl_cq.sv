@@ -5,12 +5,17 @@
 // written into a ring of flops, so neither the producers' valids nor the
 // host's ready drive the wide entry enables directly. Each credit flag is
 // registered for the next cycle from the entries left free after this cycle's
-// pushes and pop, counting the registered pushes as held.
+// pushes and pop, counting the registered pushes and the requester's
+// reservations as held. A post reserves its credit when it issues, so that a
+// refusal always has room, and gives it back when it is decided. A refused
+// post pushes in that same cycle, which turns the reservation into an entry.
 module ina_rdma_ctrl_cq
   import ina_rdma_pkg::*;
 (
     input  logic          clk,
     input  logic          rst_n,
+    input  logic          req_ctrl_credit_reserve,
+    input  logic          req_ctrl_credit_release,
     input  logic          req_ctrl_cqe_valid,
     input  ina_rdma_cqe_t req_ctrl_cqe,
     input  logic          resp_ctrl_cqe_valid,
@@ -43,6 +48,8 @@ module ina_rdma_ctrl_cq
   logic          [CQ_COUNT_W-1:0] ring_count_q;
   logic          [CQ_COUNT_W-1:0] ring_count_d;
   logic          [CQ_COUNT_W-1:0] count_d;
+  logic          [CQ_COUNT_W-1:0] reserved_q;
+  logic          [CQ_COUNT_W-1:0] reserved_d;
   logic                           head_valid_q;
 
   logic                           credit_turn_q;
@@ -120,15 +127,19 @@ module ina_rdma_ctrl_cq
   // ring one cycle later.
   assign ring_count_d = ring_count_q + CQ_COUNT_W'(first_push) + CQ_COUNT_W'(second_push)
       - CQ_COUNT_W'(pop);
-  assign count_d = ring_count_d + CQ_COUNT_W'(req_ctrl_cqe_valid)
+  assign reserved_d = reserved_q + CQ_COUNT_W'(req_ctrl_credit_reserve)
+      - CQ_COUNT_W'(req_ctrl_credit_release);
+  assign count_d = ring_count_d + reserved_d + CQ_COUNT_W'(req_ctrl_cqe_valid)
       + CQ_COUNT_W'(resp_ctrl_cqe_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_count_q <= '0;
+      reserved_q   <= '0;
       head_valid_q <= 1'b0;
     end else begin
       ring_count_q <= ring_count_d;
+      reserved_q   <= reserved_d;
       head_valid_q <= (ring_count_d != '0);
     end
   end
