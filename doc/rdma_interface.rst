@@ -375,7 +375,12 @@ The retransmission timer of a QP runs while ``snd_una != snd_nxt``. It starts
 when the first packet is sent into an empty window, and restarts whenever
 ``snd_una`` advances or a valid held ACK arrives. When it expires after the
 QP's timeout (in ticks), every PSN of ``[snd_una, snd_nxt)`` that is not
-acknowledged is marked lost, the retry count rises and the timer restarts. An
+acknowledged is marked lost, the retry count rises and the timer restarts.
+When every PSN of the window is already acknowledged, which happens while the
+peer holds its ACKs, the expiry instead sends ``snd_una`` once more as a probe
+(after any lost packets and before new ones). The probe counts in
+``CNT_RETRANSMIT`` and its PSN stays acknowledged. The peer answers it with a
+held ACK, which clears the retry count, or with the ACK that was lost. An
 expiry counts in ``CNT_TIMEOUT`` when it takes effect, which is whenever it
 finds the QP ready with ``snd_una != snd_nxt`` and the timer not restarted
 since, even if no PSN was left to mark. An ACK that arrives just before an expiry
