@@ -60,7 +60,7 @@ module ina_formal_lemmas
   input logic            [   FLOW_W-1:0]                  flow_c4,
   input logic                                             flow_active_c4,
   // Teardown walker
-  input logic            [          2:0]                  walk_state,
+  input ina_walk_state_e                                  walk_state,
   input logic            [   FLOW_W-1:0]                  walk_flow,
   input logic            [   SLOT_W-1:0]                  walk_base,
   input logic            [  LOG2W_W-1:0]                  walk_log2_window,
@@ -68,11 +68,6 @@ module ina_formal_lemmas
   input logic            [   SLOT_W-1:0]                  walk_slot,
   input logic            [   SLOT_W-1:0]                  walk_last
 );
-
-  // Walker states, as encoded in the teardown walker
-  localparam logic [2:0] WALK_IDLE = 3'd0;
-  localparam logic [2:0] WALK_LOAD = 3'd1;
-  localparam logic [2:0] WALK_LANES = 3'd2;
 
   // Lemma numbering
   localparam int unsigned UNIT_LEMMAS = 7;

@@ -150,6 +150,7 @@ module ina_commit
   logic            [     LOG2W_W-1:0] teardown_log2_window;
   logic            [      GTAG_W-1:0] teardown_group_tag;
   logic                               verdict_flow_busy;
+  logic                               release_decode;
   logic                               release_valid;
   logic            [      FLOW_W-1:0] release_flow;
   logic            [      SLOT_W-1:0] release_base;
@@ -302,22 +303,22 @@ module ina_commit
 
   // C3 classification
   ina_classify u_classify (
-      .flow_state      (flow_c3.state),
-      .flow_log2_window(flow_c3.log2_window),
-      .flow_mask       (flow_c3.mask),
-      .slot_entry      (slot_entry_c3),
-      .seq             (token_c3.req.seq),
-      .rank            (token_c3.req.rank),
-      .tag_diff        (tag_diff_c3),
-      .start_diff      (start_diff_c3),
-      .rank_in_mask    (rank_in_mask_c3),
-      .rank_in_bitmap  (rank_in_bitmap_c3),
-      .commit_class    (class_c3),
-      .slot_write      (class_write_c3),
-      .new_generation  (new_generation_c3),
-      .slot_next       (slot_next_c3),
-      .count           (count_c3),
-      .complete        (complete_c3)
+      .commit_classify_flow_state    (flow_c3.state),
+      .commit_classify_log2_window   (flow_c3.log2_window),
+      .commit_classify_mask          (flow_c3.mask),
+      .commit_classify_slot_entry    (slot_entry_c3),
+      .commit_classify_seq           (token_c3.req.seq),
+      .commit_classify_rank          (token_c3.req.rank),
+      .commit_classify_tag_diff      (tag_diff_c3),
+      .commit_classify_start_diff    (start_diff_c3),
+      .commit_classify_rank_in_mask  (rank_in_mask_c3),
+      .commit_classify_rank_in_bitmap(rank_in_bitmap_c3),
+      .classify_commit_class         (class_c3),
+      .classify_commit_slot_write    (class_write_c3),
+      .classify_commit_new_generation(new_generation_c3),
+      .classify_commit_slot_next     (slot_next_c3),
+      .classify_commit_count         (count_c3),
+      .classify_commit_complete      (complete_c3)
   );
 
   assign slot_write_c3 = valid_c3 && class_write_c3;
@@ -527,43 +528,45 @@ module ina_commit
   ina_flow_table #(
       .NUM_FLOWS(NUM_FLOWS)
   ) u_flow_table (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .setup_valid         (op_setup),
-      .setup_flow          (op_q.flow),
-      .setup_cfg           (op_q.cfg),
-      .drain_valid         (op_drain),
-      .drain_flow          (op_q.flow),
-      .release_valid       (release_valid),
-      .release_flow        (release_flow),
-      .commit_flow         (token_c1.req.flow),
-      .commit_state        (flow_state_c1),
-      .commit_cfg          (flow_cfg_c1),
-      .teardown_flow       (teardown_flow),
-      .teardown_base       (teardown_base),
-      .teardown_log2_window(teardown_log2_window),
-      .teardown_group_tag  (teardown_group_tag),
-      .flow_states         (flow_states)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .commit_flows_setup_valid  (op_setup),
+      .commit_flows_setup_flow   (op_q.flow),
+      .commit_flows_setup_cfg    (op_q.cfg),
+      .commit_flows_drain_valid  (op_drain),
+      .commit_flows_drain_flow   (op_q.flow),
+      .walker_flows_release_valid(release_valid),
+      .walker_flows_release_flow (release_flow),
+      .commit_flows_read_flow    (token_c1.req.flow),
+      .flows_commit_state        (flow_state_c1),
+      .flows_commit_cfg          (flow_cfg_c1),
+      .walker_flows_read_flow    (teardown_flow),
+      .flows_walker_base         (teardown_base),
+      .flows_walker_log2_window  (teardown_log2_window),
+      .flows_walker_group_tag    (teardown_group_tag),
+      .flows_commit_states       (flow_states)
   );
 
   ina_slot_table #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_slot_table (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .commit_write_valid (slot_write_c3),
-      .commit_write_slot  (slot_c3),
-      .commit_write_entry (slot_next_c3),
-      .setup_base         (op_q.cfg.base),
-      .setup_log2_window  (op_q.cfg.log2_window),
-      .setup_overlap      (op_setup_overlap),
-      .setup_valid        (op_setup),
-      .release_valid      (release_valid),
-      .release_base       (release_base),
-      .release_log2_window(release_log2_window),
-      .commit_read_select (slot_select_c2),
-      .commit_read_entry  (slot_read_c2),
-      .slot_entries       (slot_entries)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .commit_slots_write_valid        (slot_write_c3),
+      .commit_slots_write_slot         (slot_c3),
+      .commit_slots_write_entry        (slot_next_c3),
+      .commit_slots_setup_base         (op_q.cfg.base),
+      .commit_slots_setup_log2_window  (op_q.cfg.log2_window),
+      .slots_commit_setup_overlap      (op_setup_overlap),
+      .commit_slots_setup_decode       (op_check_q),
+      .commit_slots_setup_valid        (op_setup),
+      .walker_slots_release_base       (release_base),
+      .walker_slots_release_log2_window(release_log2_window),
+      .walker_slots_release_decode     (release_decode),
+      .walker_slots_release_valid      (release_valid),
+      .commit_slots_read_select        (slot_select_c2),
+      .slots_commit_read_entry         (slot_read_c2),
+      .slots_commit_entries            (slot_entries)
   );
 
   assign commit_ctrl_flow_state = flow_states;
@@ -579,28 +582,29 @@ module ina_commit
       .NUM_FLOWS(NUM_FLOWS),
       .NUM_SLOTS(NUM_SLOTS)
   ) u_teardown (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .flow_states                    (flow_states),
-      .teardown_flow                  (teardown_flow),
-      .teardown_base                  (teardown_base),
-      .teardown_log2_window           (teardown_log2_window),
-      .teardown_group_tag             (teardown_group_tag),
-      .ingress_commit_entries         (ingress_commit_entries),
-      .verdict_flow_busy              (verdict_flow_busy),
-      .slot_entries                   (slot_entries),
-      .commit_sched_abort_valid       (commit_sched_abort_valid),
-      .commit_sched_abort             (commit_sched_abort),
-      .sched_commit_abort_ready       (sched_commit_abort_ready),
-      .commit_egress_flow_query       (commit_egress_flow_query),
-      .egress_commit_flow_busy        (egress_commit_flow_busy),
-      .release_hold                   (op_check_q),
-      .release_valid                  (release_valid),
-      .release_flow                   (release_flow),
-      .release_base                   (release_base),
-      .release_log2_window            (release_log2_window),
-      .commit_ctrl_teardown_done_valid(commit_ctrl_teardown_done_valid),
-      .commit_ctrl_teardown_done_flow (commit_ctrl_teardown_done_flow)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .flows_walker_states              (flow_states),
+      .walker_flows_read_flow           (teardown_flow),
+      .flows_walker_base                (teardown_base),
+      .flows_walker_log2_window         (teardown_log2_window),
+      .flows_walker_group_tag           (teardown_group_tag),
+      .ingress_commit_entries           (ingress_commit_entries),
+      .commit_walker_verdict_busy       (verdict_flow_busy),
+      .slots_walker_entries             (slot_entries),
+      .commit_sched_abort_valid         (commit_sched_abort_valid),
+      .commit_sched_abort               (commit_sched_abort),
+      .sched_commit_abort_ready         (sched_commit_abort_ready),
+      .commit_egress_flow_query         (commit_egress_flow_query),
+      .egress_commit_flow_busy          (egress_commit_flow_busy),
+      .commit_walker_release_hold       (op_check_q),
+      .walker_commit_release_decode     (release_decode),
+      .walker_commit_release_valid      (release_valid),
+      .walker_commit_release_flow       (release_flow),
+      .walker_commit_release_base       (release_base),
+      .walker_commit_release_log2_window(release_log2_window),
+      .commit_ctrl_teardown_done_valid  (commit_ctrl_teardown_done_valid),
+      .commit_ctrl_teardown_done_flow   (commit_ctrl_teardown_done_flow)
   );
 
 endmodule

@@ -39,6 +39,12 @@ module ina_commit_chk
     // Tables
     input ina_slot_entry_t   [NUM_SLOTS-1:0]                  slot_entries,
     input ina_flow_state_e   [NUM_FLOWS-1:0]                  flow_states,
+    // Slot ranges of the fills, as registered and as decoded now
+    input logic                                               setup_fill,
+    input logic              [NUM_SLOTS-1:0]                  setup_range_q,
+    input logic              [NUM_SLOTS-1:0]                  setup_range,
+    input logic              [NUM_SLOTS-1:0]                  release_range_q,
+    input logic              [NUM_SLOTS-1:0]                  release_range,
 
     // Drops and re-sends
     input logic                        commit_egress_resend_valid,
@@ -562,6 +568,15 @@ module ina_commit_chk
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) release_valid);
 
+  // A fill takes the range of the base and window that stand in the registers
+  a_setup_range_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    setup_fill |-> (setup_range_q == setup_range));
+
+  a_release_range_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> (release_range_q == release_range));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -597,6 +612,11 @@ bind ina_commit ina_commit_chk #(
     .commit_count                (count_c3),
     .slot_entries                (slot_entries),
     .flow_states                 (flow_states),
+    .setup_fill                  (op_setup),
+    .setup_range_q               (u_slot_table.setup_range_q),
+    .setup_range                 (u_slot_table.setup_range),
+    .release_range_q             (u_slot_table.release_range_q),
+    .release_range               (u_slot_table.release_range),
     .commit_egress_resend_valid  (commit_egress_resend_valid),
     .egress_commit_resend_ready  (egress_commit_resend_ready),
     .commit_ctrl_drop_valid      (commit_ctrl_drop_valid),

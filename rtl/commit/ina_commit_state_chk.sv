@@ -10,10 +10,8 @@ module ina_commit_state_chk
     // shrink the tables.
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_FLOWS = ina_pkg::NUM_FLOWS,
-    parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS,
+    parameter int unsigned NUM_SLOTS = ina_pkg::NUM_SLOTS
     /* verilator lint_on VARHIDDEN */
-    // Width of the teardown walker's state register
-    localparam int unsigned WALK_STATE_W = 3
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -72,19 +70,14 @@ module ina_commit_state_chk
     input logic                          flow_active_c4,
 
     // Teardown walker
-    input logic [WALK_STATE_W-1:0] walk_state,
-    input logic [      FLOW_W-1:0] walk_flow,
-    input logic [      SLOT_W-1:0] walk_base,
-    input logic [     LOG2W_W-1:0] walk_log2_window,
-    input logic [      GTAG_W-1:0] walk_group_tag,
-    input logic [      SLOT_W-1:0] walk_slot,
-    input logic [      SLOT_W-1:0] walk_last
+    input ina_walk_state_e               walk_state,
+    input logic            [ FLOW_W-1:0] walk_flow,
+    input logic            [ SLOT_W-1:0] walk_base,
+    input logic            [LOG2W_W-1:0] walk_log2_window,
+    input logic            [ GTAG_W-1:0] walk_group_tag,
+    input logic            [ SLOT_W-1:0] walk_slot,
+    input logic            [ SLOT_W-1:0] walk_last
 );
-
-  // Walker states, as the teardown walker encodes them
-  localparam logic [WALK_STATE_W-1:0] WALK_IDLE = 3'd0;
-  localparam logic [WALK_STATE_W-1:0] WALK_LOAD = 3'd1;
-  localparam logic [WALK_STATE_W-1:0] WALK_LANES = 3'd2;
 
   // Requests in flight: the lane 1 hold, C1, C2, C3 and the verdict in C4
   localparam int unsigned STAGES = 5;

@@ -13,24 +13,24 @@ module ina_flow_table
     input  logic                            clk,
     input  logic                            rst_n,
     // Setup, teardown and release
-    input  logic                            setup_valid,
-    input  logic            [   FLOW_W-1:0] setup_flow,
-    input  ina_flow_cfg_t                   setup_cfg,
-    input  logic                            drain_valid,
-    input  logic            [   FLOW_W-1:0] drain_flow,
-    input  logic                            release_valid,
-    input  logic            [   FLOW_W-1:0] release_flow,
+    input  logic                            commit_flows_setup_valid,
+    input  logic            [   FLOW_W-1:0] commit_flows_setup_flow,
+    input  ina_flow_cfg_t                   commit_flows_setup_cfg,
+    input  logic                            commit_flows_drain_valid,
+    input  logic            [   FLOW_W-1:0] commit_flows_drain_flow,
+    input  logic                            walker_flows_release_valid,
+    input  logic            [   FLOW_W-1:0] walker_flows_release_flow,
     // Commit read
-    input  logic            [   FLOW_W-1:0] commit_flow,
-    output ina_flow_state_e                 commit_state,
-    output ina_flow_cfg_t                   commit_cfg,
+    input  logic            [   FLOW_W-1:0] commit_flows_read_flow,
+    output ina_flow_state_e                 flows_commit_state,
+    output ina_flow_cfg_t                   flows_commit_cfg,
     // Teardown read
-    input  logic            [   FLOW_W-1:0] teardown_flow,
-    output logic            [   SLOT_W-1:0] teardown_base,
-    output logic            [  LOG2W_W-1:0] teardown_log2_window,
-    output logic            [   GTAG_W-1:0] teardown_group_tag,
+    input  logic            [   FLOW_W-1:0] walker_flows_read_flow,
+    output logic            [   SLOT_W-1:0] flows_walker_base,
+    output logic            [  LOG2W_W-1:0] flows_walker_log2_window,
+    output logic            [   GTAG_W-1:0] flows_walker_group_tag,
     // Every flow's state
-    output ina_flow_state_e [NUM_FLOWS-1:0] flow_states
+    output ina_flow_state_e [NUM_FLOWS-1:0] flows_commit_states
 );
 
   localparam int unsigned FLOW_STATE_W = $bits(ina_flow_state_e);
@@ -47,11 +47,11 @@ module ina_flow_table
       end
     end else begin
       for (int unsigned flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin
-        if (setup_valid && (setup_flow == FLOW_W'(flow_index))) begin
+        if (commit_flows_setup_valid && (commit_flows_setup_flow == FLOW_W'(flow_index))) begin
           flow_state_q[flow_index] <= FLOW_ACTIVE;
-        end else if (drain_valid && (drain_flow == FLOW_W'(flow_index))) begin
+        end else if (commit_flows_drain_valid && (commit_flows_drain_flow == FLOW_W'(flow_index))) begin
           flow_state_q[flow_index] <= FLOW_DRAINING;
-        end else if (release_valid && (release_flow == FLOW_W'(flow_index))) begin
+        end else if (walker_flows_release_valid && (walker_flows_release_flow == FLOW_W'(flow_index))) begin
           flow_state_q[flow_index] <= FLOW_IDLE;
         end
       end
@@ -64,8 +64,8 @@ module ina_flow_table
       flow_cfg_q <= '0;
     end else begin
       for (int unsigned flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin
-        if (setup_valid && (setup_flow == FLOW_W'(flow_index))) begin
-          flow_cfg_q[flow_index] <= setup_cfg;
+        if (commit_flows_setup_valid && (commit_flows_setup_flow == FLOW_W'(flow_index))) begin
+          flow_cfg_q[flow_index] <= commit_flows_setup_cfg;
         end
       end
     end
@@ -73,25 +73,25 @@ module ina_flow_table
 
   // Read ports, one-hot AND-OR
   always_comb begin
-    commit_state_bits    = '0;
-    commit_cfg           = '0;
-    teardown_base        = '0;
-    teardown_log2_window = '0;
-    teardown_group_tag   = '0;
+    commit_state_bits        = '0;
+    flows_commit_cfg         = '0;
+    flows_walker_base        = '0;
+    flows_walker_log2_window = '0;
+    flows_walker_group_tag   = '0;
     for (int unsigned flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin
-      if (commit_flow == FLOW_W'(flow_index)) begin
+      if (commit_flows_read_flow == FLOW_W'(flow_index)) begin
         commit_state_bits = commit_state_bits | FLOW_STATE_W'(flow_state_q[flow_index]);
-        commit_cfg = commit_cfg | flow_cfg_q[flow_index];
+        flows_commit_cfg  = flows_commit_cfg | flow_cfg_q[flow_index];
       end
-      if (teardown_flow == FLOW_W'(flow_index)) begin
-        teardown_base        = teardown_base | flow_cfg_q[flow_index].base;
-        teardown_log2_window = teardown_log2_window | flow_cfg_q[flow_index].log2_window;
-        teardown_group_tag   = teardown_group_tag | flow_cfg_q[flow_index].group_tag;
+      if (walker_flows_read_flow == FLOW_W'(flow_index)) begin
+        flows_walker_base        = flows_walker_base | flow_cfg_q[flow_index].base;
+        flows_walker_log2_window = flows_walker_log2_window | flow_cfg_q[flow_index].log2_window;
+        flows_walker_group_tag   = flows_walker_group_tag | flow_cfg_q[flow_index].group_tag;
       end
     end
   end
 
-  assign commit_state = ina_flow_state_e'(commit_state_bits);
-  assign flow_states  = flow_state_q;
+  assign flows_commit_state  = ina_flow_state_e'(commit_state_bits);
+  assign flows_commit_states = flow_state_q;
 
 endmodule

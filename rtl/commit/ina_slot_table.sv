@@ -15,23 +15,25 @@ module ina_slot_table
     input  logic                            clk,
     input  logic                            rst_n,
     // Commit write
-    input  logic                            commit_write_valid,
-    input  logic            [   SLOT_W-1:0] commit_write_slot,
-    input  ina_slot_entry_t                 commit_write_entry,
+    input  logic                            commit_slots_write_valid,
+    input  logic            [   SLOT_W-1:0] commit_slots_write_slot,
+    input  ina_slot_entry_t                 commit_slots_write_entry,
     // Setup range check and fill
-    input  logic            [   SLOT_W-1:0] setup_base,
-    input  logic            [  LOG2W_W-1:0] setup_log2_window,
-    output logic                            setup_overlap,
-    input  logic                            setup_valid,
+    input  logic            [   SLOT_W-1:0] commit_slots_setup_base,
+    input  logic            [  LOG2W_W-1:0] commit_slots_setup_log2_window,
+    output logic                            slots_commit_setup_overlap,
+    input  logic                            commit_slots_setup_decode,
+    input  logic                            commit_slots_setup_valid,
     // Teardown release
-    input  logic                            release_valid,
-    input  logic            [   SLOT_W-1:0] release_base,
-    input  logic            [  LOG2W_W-1:0] release_log2_window,
+    input  logic            [   SLOT_W-1:0] walker_slots_release_base,
+    input  logic            [  LOG2W_W-1:0] walker_slots_release_log2_window,
+    input  logic                            walker_slots_release_decode,
+    input  logic                            walker_slots_release_valid,
     // Commit read
-    input  logic            [NUM_SLOTS-1:0] commit_read_select,
-    output ina_slot_entry_t                 commit_read_entry,
+    input  logic            [NUM_SLOTS-1:0] commit_slots_read_select,
+    output ina_slot_entry_t                 slots_commit_read_entry,
     // Every slot's entry
-    output ina_slot_entry_t [NUM_SLOTS-1:0] slot_entries
+    output ina_slot_entry_t [NUM_SLOTS-1:0] slots_commit_entries
 );
 
   localparam int unsigned RANGE_W = SLOT_W + 2;
@@ -42,6 +44,7 @@ module ina_slot_table
   logic            [NUM_SLOTS-1:0] setup_range_q;
   logic            [NUM_SLOTS-1:0] release_range_q;
   logic            [NUM_SLOTS-1:0] slot_free;
+  ina_slot_entry_t                 commit_read_entry;
 
   // Slots base .. base + 2^log2_window - 1
   function automatic logic [NUM_SLOTS-1:0] range_decode(input logic [SLOT_W-1:0] base,
@@ -55,8 +58,8 @@ module ina_slot_table
     end
   endfunction
 
-  assign setup_range   = range_decode(setup_base, setup_log2_window);
-  assign release_range = range_decode(release_base, release_log2_window);
+  assign setup_range   = range_decode(commit_slots_setup_base, commit_slots_setup_log2_window);
+  assign release_range = range_decode(walker_slots_release_base, walker_slots_release_log2_window);
 
   always_comb begin
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -64,17 +67,23 @@ module ina_slot_table
     end
   end
 
-  assign setup_overlap = |(setup_range & ~slot_free);
+  assign slots_commit_setup_overlap = |(setup_range & ~slot_free);
 
-  // The fills use ranges decoded one cycle earlier, which keeps the decode out
-  // of the write enables. Base and window hold still for at least one cycle
-  // before a fill, from the op register or from the walker.
+  // The fills use ranges decoded ahead, which keeps the decode out of the
+  // write enables. A range is taken in the op's check cycle or in the walker's
+  // egress step, while its base and window already stand in their registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setup_range_q   <= '0;
+      setup_range_q <= '0;
+    end else if (commit_slots_setup_decode) begin
+      setup_range_q <= setup_range;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       release_range_q <= '0;
-    end else begin
-      setup_range_q   <= setup_range;
+    end else if (walker_slots_release_decode) begin
       release_range_q <= release_range;
     end
   end
@@ -87,12 +96,12 @@ module ina_slot_table
       end
     end else begin
       for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (release_valid && release_range_q[slot]) begin
+        if (walker_slots_release_valid && release_range_q[slot]) begin
           slot_entry_q[slot] <= '{state: SLOT_FREE, default: '0};
-        end else if (setup_valid && setup_range_q[slot]) begin
+        end else if (commit_slots_setup_valid && setup_range_q[slot]) begin
           slot_entry_q[slot] <= '{state: SLOT_FRESH, default: '0};
-        end else if (commit_write_valid && (commit_write_slot == SLOT_W'(slot))) begin
-          slot_entry_q[slot] <= commit_write_entry;
+        end else if (commit_slots_write_valid && (commit_slots_write_slot == SLOT_W'(slot))) begin
+          slot_entry_q[slot] <= commit_slots_write_entry;
         end
       end
     end
@@ -102,12 +111,13 @@ module ina_slot_table
   always_comb begin
     commit_read_entry = '0;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (commit_read_select[slot]) begin
+      if (commit_slots_read_select[slot]) begin
         commit_read_entry = commit_read_entry | slot_entry_q[slot];
       end
     end
   end
 
-  assign slot_entries = slot_entry_q;
+  assign slots_commit_read_entry = commit_read_entry;
+  assign slots_commit_entries    = slot_entry_q;
 
 endmodule

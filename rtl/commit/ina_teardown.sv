@@ -16,16 +16,16 @@ module ina_teardown
     input  logic                                               clk,
     input  logic                                               rst_n,
     // Flow table
-    input  ina_flow_state_e   [NUM_FLOWS-1:0]                  flow_states,
-    output logic              [   FLOW_W-1:0]                  teardown_flow,
-    input  logic              [   SLOT_W-1:0]                  teardown_base,
-    input  logic              [  LOG2W_W-1:0]                  teardown_log2_window,
-    input  logic              [   GTAG_W-1:0]                  teardown_group_tag,
+    input  ina_flow_state_e   [NUM_FLOWS-1:0]                  flows_walker_states,
+    output logic              [   FLOW_W-1:0]                  walker_flows_read_flow,
+    input  logic              [   SLOT_W-1:0]                  flows_walker_base,
+    input  logic              [  LOG2W_W-1:0]                  flows_walker_log2_window,
+    input  logic              [   GTAG_W-1:0]                  flows_walker_group_tag,
     // Contributions still on their way
     input  ina_entry_status_t [NUM_LANES-1:0][NUM_ENTRIES-1:0] ingress_commit_entries,
-    input  logic                                               verdict_flow_busy,
+    input  logic                                               commit_walker_verdict_busy,
     // Slot table
-    input  ina_slot_entry_t   [NUM_SLOTS-1:0]                  slot_entries,
+    input  ina_slot_entry_t   [NUM_SLOTS-1:0]                  slots_walker_entries,
     // Abort passes
     output logic                                               commit_sched_abort_valid,
     output ina_abort_req_t                                     commit_sched_abort,
@@ -34,28 +34,18 @@ module ina_teardown
     output logic              [   FLOW_W-1:0]                  commit_egress_flow_query,
     input  logic                                               egress_commit_flow_busy,
     // Release of the flow and its range
-    input  logic                                               release_hold,
-    output logic                                               release_valid,
-    output logic              [   FLOW_W-1:0]                  release_flow,
-    output logic              [   SLOT_W-1:0]                  release_base,
-    output logic              [  LOG2W_W-1:0]                  release_log2_window,
+    input  logic                                               commit_walker_release_hold,
+    output logic                                               walker_commit_release_decode,
+    output logic                                               walker_commit_release_valid,
+    output logic              [   FLOW_W-1:0]                  walker_commit_release_flow,
+    output logic              [   SLOT_W-1:0]                  walker_commit_release_base,
+    output logic              [  LOG2W_W-1:0]                  walker_commit_release_log2_window,
     output logic                                               commit_ctrl_teardown_done_valid,
     output logic              [   FLOW_W-1:0]                  commit_ctrl_teardown_done_flow
 );
 
-  typedef enum logic [2:0] {
-    WALK_IDLE    = 3'd0,
-    WALK_LOAD    = 3'd1,
-    WALK_LANES   = 3'd2,
-    WALK_SCAN    = 3'd3,
-    WALK_ABORT   = 3'd4,
-    WALK_SETTLE  = 3'd5,
-    WALK_EGRESS  = 3'd6,
-    WALK_RELEASE = 3'd7
-  } walk_state_e;
-
-  walk_state_e                     walk_state_q;
-  walk_state_e                     walk_state_d;
+  ina_walk_state_e                 walk_state_q;
+  ina_walk_state_e                 walk_state_d;
   logic            [NUM_FLOWS-1:0] flow_draining;
   logic            [   FLOW_W-1:0] draining_first;
   logic            [   FLOW_W-1:0] walk_flow_q;
@@ -69,6 +59,8 @@ module ina_teardown
   logic                            walk_slot_active;
   logic                            walk_step;
   logic                            lanes_busy;
+  logic                            release_valid;
+  logic            [   FLOW_W-1:0] release_flow;
   logic                            abort_valid_q;
   ina_abort_req_t                  abort_q;
   logic                            done_valid_q;
@@ -77,7 +69,7 @@ module ina_teardown
   // Lowest draining flow
   always_comb begin
     for (int unsigned flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin
-      flow_draining[flow_index] = (flow_states[flow_index] == FLOW_DRAINING);
+      flow_draining[flow_index] = (flows_walker_states[flow_index] == FLOW_DRAINING);
     end
   end
 
@@ -92,7 +84,7 @@ module ina_teardown
 
   // Contributions of the flow still waiting in a lane or in C4
   always_comb begin
-    lanes_busy = verdict_flow_busy;
+    lanes_busy = commit_walker_verdict_busy;
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
         if (ingress_commit_entries[lane][entry].waiting
@@ -108,7 +100,7 @@ module ina_teardown
     walk_entry = '0;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       if (walk_slot_q == SLOT_W'(slot)) begin
-        walk_entry = walk_entry | slot_entries[slot];
+        walk_entry = walk_entry | slots_walker_entries[slot];
       end
     end
   end
@@ -157,7 +149,7 @@ module ina_teardown
         end
       end
       WALK_RELEASE: begin
-        if (!release_hold) begin
+        if (!commit_walker_release_hold) begin
           walk_state_d = WALK_IDLE;
         end
       end
@@ -191,10 +183,10 @@ module ina_teardown
       walk_group_tag_q   <= '0;
       walk_last_q        <= '0;
     end else if (walk_state_q == WALK_LOAD) begin
-      walk_base_q <= teardown_base;
-      walk_log2_window_q <= teardown_log2_window;
-      walk_group_tag_q <= teardown_group_tag;
-      walk_last_q <= teardown_base + ((SLOT_W'(1'b1) << teardown_log2_window) - SLOT_W'(1'b1));
+      walk_base_q <= flows_walker_base;
+      walk_log2_window_q <= flows_walker_log2_window;
+      walk_group_tag_q <= flows_walker_group_tag;
+      walk_last_q <= flows_walker_base + ((SLOT_W'(1'b1) << flows_walker_log2_window) - SLOT_W'(1'b1));
     end
   end
 
@@ -202,7 +194,7 @@ module ina_teardown
     if (!rst_n) begin
       walk_slot_q <= '0;
     end else if (walk_state_q == WALK_LOAD) begin
-      walk_slot_q <= teardown_base;
+      walk_slot_q <= flows_walker_base;
     end else if (walk_step && !walk_slot_last) begin
       walk_slot_q <= walk_slot_q + SLOT_W'(1'b1);
     end
@@ -232,6 +224,14 @@ module ina_teardown
     end
   end
 
+  // Release of the flow and its range, decoded in the egress step ahead of it
+  assign release_valid = (walk_state_q == WALK_RELEASE) && !commit_walker_release_hold;
+  assign walker_commit_release_decode = (walk_state_q == WALK_EGRESS);
+  assign walker_commit_release_valid = release_valid;
+  assign walker_commit_release_flow = release_flow;
+  assign walker_commit_release_base = walk_base_q;
+  assign walker_commit_release_log2_window = walk_log2_window_q;
+
   // Teardown done, one cycle after the release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,19 +240,16 @@ module ina_teardown
     end else begin
       done_valid_q <= release_valid;
       if (release_valid) begin
-        done_flow_q <= walk_flow_q;
+        done_flow_q <= release_flow;
       end
     end
   end
 
-  assign teardown_flow                   = walk_flow_q;
+  assign walker_flows_read_flow          = walk_flow_q;
   assign commit_sched_abort_valid        = abort_valid_q;
   assign commit_sched_abort              = abort_q;
   assign commit_egress_flow_query        = walk_flow_q;
-  assign release_valid                   = (walk_state_q == WALK_RELEASE) && !release_hold;
   assign release_flow                    = walk_flow_q;
-  assign release_base                    = walk_base_q;
-  assign release_log2_window             = walk_log2_window_q;
   assign commit_ctrl_teardown_done_valid = done_valid_q;
   assign commit_ctrl_teardown_done_flow  = done_flow_q;
 

@@ -28,6 +28,16 @@ package ina_pkg;
   localparam int unsigned LOG2W_MIN = 1;
   localparam int unsigned LOG2W_MAX = 6;
 
+  // Flow and rank fields of the header beat and of the result tuser
+  localparam int unsigned PORT_FLOW_W = 8;
+  localparam int unsigned PORT_RANK_W = 8;
+
+  // APB4 control port
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
+
   // Streams and element groups
   localparam int unsigned FP_W = 32;
   localparam int unsigned BEAT_W = 256;
@@ -58,16 +68,20 @@ package ina_pkg;
   localparam int unsigned RESULT_QUEUE_DEPTH = NUM_SLOTS;
   localparam int unsigned RESEND_QUEUE_DEPTH = 8;
 
+  // Sends that the stream master holds ahead of its output queue: the picked
+  // send, the current send and the read stage
+  localparam int unsigned STREAM_STAGE_SENDS = 3;
+
   // fp32 constants
   localparam logic [FP_W-1:0] FP32_NEG_ZERO = 32'h8000_0000;
   localparam logic [FP_W-1:0] FP32_QNAN = 32'h7FC0_0000;
 
   // Header beat of a contribution, bit 0 first
   typedef struct packed {
-    logic [BEAT_W-41:0] reserved;
-    logic [7:0]         rank;
-    logic [SEQ_W-1:0]   seq;
-    logic [7:0] flow;
+    logic [BEAT_W-PORT_RANK_W-SEQ_W-PORT_FLOW_W-1:0] reserved;
+    logic [PORT_RANK_W-1:0]                          rank;
+    logic [SEQ_W-1:0]                                seq;
+    logic [PORT_FLOW_W-1:0] flow;
   } ina_header_t;
 
   // Flow configuration and state
@@ -84,6 +98,18 @@ package ina_pkg;
     logic [GTAG_W-1:0]  group_tag;
     logic [SEQ_W-1:0]   start;
   } ina_flow_cfg_t;
+
+  // Teardown walker steps
+  typedef enum logic [2:0] {
+    WALK_IDLE    = 3'd0,
+    WALK_LOAD    = 3'd1,
+    WALK_LANES   = 3'd2,
+    WALK_SCAN    = 3'd3,
+    WALK_ABORT   = 3'd4,
+    WALK_SETTLE  = 3'd5,
+    WALK_EGRESS  = 3'd6,
+    WALK_RELEASE = 3'd7
+  } ina_walk_state_e;
 
   // Slot state
   typedef enum logic [1:0] {
@@ -232,14 +258,20 @@ package ina_pkg;
     logic [SEQ_W-1:0]  seq;
   } ina_slot_query_t;
 
+  // Egress answer to a slot query, registered with the query it answered
+  typedef struct packed {
+    ina_slot_query_t query;
+    logic            busy;
+  } ina_slot_answer_t;
+
   // Egress tuser, constant over a packet except first and invalid
   typedef struct packed {
-    logic [MASK_W-1:0] bitmap;
-    logic [SEQ_W-1:0]  seq;
-    logic [7:0] flow;
-    ina_send_kind_e    kind;
-    logic              first;
-    logic              invalid;
+    logic [MASK_W-1:0]            bitmap;
+    logic [SEQ_W-1:0]             seq;
+    logic [PORT_FLOW_W-1:0] flow;
+    ina_send_kind_e               kind;
+    logic                         first;
+    logic                         invalid;
   } ina_egress_user_t;
 
   localparam int unsigned EGRESS_USER_W = $bits(ina_egress_user_t);

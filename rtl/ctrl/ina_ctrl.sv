@@ -15,43 +15,43 @@
 module ina_ctrl
   import ina_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // APB4 slave
-    input  logic                            psel,
-    input  logic                            penable,
-    input  logic                            pwrite,
-    input  logic            [         31:0] pwdata,
-    input  logic            [          3:0] pstrb,
+    input  logic                             psel,
+    input  logic                             penable,
+    input  logic                             pwrite,
+    input  logic            [APB_DATA_W-1:0] pwdata,
+    input  logic            [APB_STRB_W-1:0] pstrb,
     // The protection type is ignored, and the low address bits select no byte
     // because every register is a whole word.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic            [         11:0] paddr,
-    input  logic            [          2:0] pprot,
+    input  logic            [APB_ADDR_W-1:0] paddr,
+    input  logic            [APB_PROT_W-1:0] pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                            pready,
-    output logic            [         31:0] prdata,
-    output logic                            pslverr,
-    output logic                            irq,
+    output logic                             pready,
+    output logic            [APB_DATA_W-1:0] prdata,
+    output logic                             pslverr,
+    output logic                             irq,
     // Flow ops
-    output logic                            ctrl_commit_op_valid,
-    output ina_op_req_t                     ctrl_commit_op,
-    input  logic                            commit_ctrl_op_ready,
-    input  logic                            commit_ctrl_op_resp_valid,
-    input  ina_op_resp_t                    commit_ctrl_op_resp,
-    input  logic                            commit_ctrl_teardown_done_valid,
-    input  logic            [   FLOW_W-1:0] commit_ctrl_teardown_done_flow,
-    input  ina_flow_state_e [NUM_FLOWS-1:0] commit_ctrl_flow_state,
+    output logic                             ctrl_commit_op_valid,
+    output ina_op_req_t                      ctrl_commit_op,
+    input  logic                             commit_ctrl_op_ready,
+    input  logic                             commit_ctrl_op_resp_valid,
+    input  ina_op_resp_t                     commit_ctrl_op_resp,
+    input  logic                             commit_ctrl_teardown_done_valid,
+    input  logic            [    FLOW_W-1:0] commit_ctrl_teardown_done_flow,
+    input  ina_flow_state_e [ NUM_FLOWS-1:0] commit_ctrl_flow_state,
     // Counter events
-    input  logic            [NUM_LANES-1:0] ingress_ctrl_drop_valid,
-    input  ina_drop_e       [NUM_LANES-1:0] ingress_ctrl_drop,
-    input  logic                            commit_ctrl_drop_valid,
-    input  ina_drop_e                       commit_ctrl_drop,
-    input  ina_send_event_t                 egress_ctrl_event
+    input  logic            [ NUM_LANES-1:0] ingress_ctrl_drop_valid,
+    input  ina_drop_e       [ NUM_LANES-1:0] ingress_ctrl_drop,
+    input  logic                             commit_ctrl_drop_valid,
+    input  ina_drop_e                        commit_ctrl_drop,
+    input  ina_send_event_t                  egress_ctrl_event
 );
 
-  localparam int unsigned ADDR_W = 12;
-  localparam int unsigned REG_W = 32;
+  localparam int unsigned ADDR_W = APB_ADDR_W;
+  localparam int unsigned REG_W = APB_DATA_W;
   localparam int unsigned REG_BYTES = REG_W / 8;
   localparam int unsigned WORD_ADDR_W = ADDR_W - 2;
   localparam int unsigned NUM_COUNTERS = 12;
@@ -82,8 +82,12 @@ module ina_ctrl
   // Constant registers
   localparam logic [REG_W-1:0] ID_VALUE = 32'h494E_4100;
   localparam logic [REG_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam int unsigned PARAMS_FIELD_W = 8;
   localparam logic [REG_W-1:0] PARAMS_VALUE = {
-    8'(NUM_ELEMS), 8'(MAX_WORKERS), 8'(NUM_SLOTS), 8'(NUM_FLOWS)
+    PARAMS_FIELD_W'(NUM_ELEMS),
+    PARAMS_FIELD_W'(MAX_WORKERS),
+    PARAMS_FIELD_W'(NUM_SLOTS),
+    PARAMS_FIELD_W'(NUM_FLOWS)
   };
 
   // Field positions

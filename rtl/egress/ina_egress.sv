@@ -5,41 +5,42 @@
 // results into the result store, and the stream master sends a queued
 // descriptor once its stored result is there. Result sends answer the slot
 // and flow queries through their pending state by slot and by flow, while
-// re-sends and the sends in the stream are few and are searched.
+// re-sends and the sends in the stream are few and are searched. The slot
+// answers leave from a register, together with the query they answered.
 module ina_egress
   import ina_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // Result descriptors and slot queries from the scheduler
-    input  logic                                sched_egress_result_valid,
-    input  ina_send_desc_t                      sched_egress_result,
-    input  ina_slot_query_t [      NUM_LANES:0] sched_egress_query,
-    output logic            [      NUM_LANES:0] egress_sched_busy,
+    input  logic                                 sched_egress_result_valid,
+    input  ina_send_desc_t                       sched_egress_result,
+    input  ina_slot_query_t  [      NUM_LANES:0] sched_egress_query,
+    output ina_slot_answer_t [      NUM_LANES:0] egress_sched_answer,
     // Re-sends and the teardown flow query from the commit
-    input  logic                                commit_egress_resend_valid,
-    input  ina_send_desc_t                      commit_egress_resend,
-    output logic                                egress_commit_resend_ready,
-    input  logic            [       FLOW_W-1:0] commit_egress_flow_query,
-    output logic                                egress_commit_flow_busy,
+    input  logic                                 commit_egress_resend_valid,
+    input  ina_send_desc_t                       commit_egress_resend,
+    output logic                                 egress_commit_resend_ready,
+    input  logic             [       FLOW_W-1:0] commit_egress_flow_query,
+    output logic                                 egress_commit_flow_busy,
     // Folded groups
-    input  logic                                dp_egress_result_valid,
-    input  ina_result_wr_t                      dp_egress_result,
+    input  logic                                 dp_egress_result_valid,
+    input  ina_result_wr_t                       dp_egress_result,
     // Result port
-    output logic                                m_axis_tvalid,
-    input  logic                                m_axis_tready,
-    output logic            [       BEAT_W-1:0] m_axis_tdata,
-    output logic                                m_axis_tlast,
-    output logic            [       DEST_W-1:0] m_axis_tdest,
-    output logic            [EGRESS_USER_W-1:0] m_axis_tuser,
-    output ina_send_event_t                     egress_ctrl_event
+    output logic                                 m_axis_tvalid,
+    input  logic                                 m_axis_tready,
+    output logic             [       BEAT_W-1:0] m_axis_tdata,
+    output logic                                 m_axis_tlast,
+    output logic             [       DEST_W-1:0] m_axis_tdest,
+    output logic             [EGRESS_USER_W-1:0] m_axis_tuser,
+    output ina_send_event_t                      egress_ctrl_event
 );
 
   localparam int unsigned QUEUES = 2;
   localparam int unsigned RESULT_QUEUE = 0;
   localparam int unsigned RESEND_QUEUE = 1;
   localparam int unsigned OUT_DEPTH = 3;
-  localparam int unsigned STREAM_SENDS = OUT_DEPTH + 3;
+  localparam int unsigned STREAM_SENDS = OUT_DEPTH + STREAM_STAGE_SENDS;
   localparam int unsigned PORT_SEND = STREAM_SENDS - OUT_DEPTH;
   localparam int unsigned RESEND_SENDS = RESEND_QUEUE_DEPTH + 1;
   localparam int unsigned SEARCH_SENDS = RESEND_SENDS + STREAM_SENDS;
@@ -89,20 +90,24 @@ module ina_egress
   logic             [         SEARCH_SENDS-1:0][SLOT_W-1:0] send_slot;
   logic             [         SEARCH_SENDS-1:0][ SEQ_W-1:0] send_seq;
 
+  // Slot answers
+  logic             [              NUM_LANES:0]             query_busy;
+  ina_slot_answer_t [              NUM_LANES:0]             answer_q;
+
   // Result queue
   ina_result_queue u_result_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (sched_egress_result_valid),
-      .push_desc    (sched_egress_result),
-      .pop          (stream_queue_pop[RESULT_QUEUE]),
-      .head_valid   (result_queue_valid),
-      .head_desc    (result_queue_head),
-      .release_valid(result_release),
-      .release_slot (result_release_slot),
-      .release_flow (result_release_flow),
-      .slot_pending (result_slot_pending),
-      .flow_pending (result_flow_pending)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_queue_push_valid    (sched_egress_result_valid),
+      .sched_queue_push_desc     (sched_egress_result),
+      .stream_queue_pop          (stream_queue_pop[RESULT_QUEUE]),
+      .queue_stream_head_valid   (result_queue_valid),
+      .queue_stream_head_desc    (result_queue_head),
+      .stream_queue_release_valid(result_release),
+      .stream_queue_release_slot (result_release_slot),
+      .stream_queue_release_flow (result_release_flow),
+      .queue_egress_slot_pending (result_slot_pending),
+      .queue_egress_flow_pending (result_flow_pending)
   );
 
   // A result send ends with its last beat at the port, which is the front
@@ -115,18 +120,18 @@ module ina_egress
   ina_send_queue #(
       .DEPTH(RESEND_QUEUE_DEPTH)
   ) u_resend_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_valid (commit_egress_resend_valid),
-      .push_desc  (commit_egress_resend),
-      .push_ready (egress_commit_resend_ready),
-      .pop        (stream_queue_pop[RESEND_QUEUE]),
-      .head_valid (resend_queue_valid),
-      .head_desc  (resend_queue_head),
-      .stage_valid(resend_stage_valid),
-      .stage_desc (resend_stage),
-      .entry_valid(resend_queue_entry_valid),
-      .entry_desc (resend_queue_entry)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .commit_queue_push_valid (commit_egress_resend_valid),
+      .commit_queue_push_desc  (commit_egress_resend),
+      .queue_commit_push_ready (egress_commit_resend_ready),
+      .stream_queue_pop        (stream_queue_pop[RESEND_QUEUE]),
+      .queue_stream_head_valid (resend_queue_valid),
+      .queue_stream_head_desc  (resend_queue_head),
+      .queue_egress_stage_valid(resend_stage_valid),
+      .queue_egress_stage_desc (resend_stage),
+      .queue_egress_entry_valid(resend_queue_entry_valid),
+      .queue_egress_entry_desc (resend_queue_entry)
   );
 
   assign queue_stream_valid[RESULT_QUEUE]       = result_queue_valid;
@@ -140,22 +145,22 @@ module ina_egress
   // The push clears the slot's valid flag in the cycle after the decision. No
   // send reads the slot then, because busy held the pass while one did.
   ina_result_store u_store (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .clear_valid            (sched_egress_result_valid),
-      .clear_slot             (sched_egress_result.slot),
-      .clear_flow             (sched_egress_result.flow),
-      .dp_store_wr_valid      (dp_egress_result_valid),
-      .dp_store_wr            (dp_egress_result),
-      .lookup_slot            (stream_store_lookup_slot),
-      .lookup_valid           (store_stream_valid),
-      .lookup_flow            (store_stream_flow),
-      .lookup_seq             (store_stream_seq),
-      .stream_store_rd_valid  (stream_store_rd_valid),
-      .stream_store_rd_slot   (stream_store_rd_slot),
-      .stream_store_rd_beat   (stream_store_rd_beat),
-      .store_stream_rd_data   (store_stream_rd_data),
-      .store_stream_rd_invalid(store_stream_rd_invalid)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sched_store_clear_valid  (sched_egress_result_valid),
+      .sched_store_clear_slot   (sched_egress_result.slot),
+      .sched_store_clear_flow   (sched_egress_result.flow),
+      .dp_store_wr_valid        (dp_egress_result_valid),
+      .dp_store_wr              (dp_egress_result),
+      .stream_store_lookup_slot (stream_store_lookup_slot),
+      .store_stream_lookup_valid(store_stream_valid),
+      .store_stream_lookup_flow (store_stream_flow),
+      .store_stream_lookup_seq  (store_stream_seq),
+      .stream_store_rd_valid    (stream_store_rd_valid),
+      .stream_store_rd_slot     (stream_store_rd_slot),
+      .stream_store_rd_beat     (stream_store_rd_beat),
+      .store_stream_rd_data     (store_stream_rd_data),
+      .store_stream_rd_invalid  (store_stream_rd_invalid)
   );
 
   // Stream master
@@ -215,19 +220,38 @@ module ina_egress
   // A pending result send makes its slot busy for every query seq, because a
   // head or abort of the pending seq itself cannot exist once it completed.
   // Re-sends count only with another seq, so a re-send that waits for its own
-  // fold never holds that fold back. The pending bit lands a cycle after the
-  // push, which is still two cycles before the scheduler can decide again.
+  // fold never holds that fold back.
   always_comb begin
     for (int unsigned query = 0; query <= NUM_LANES; query++) begin
-      egress_sched_busy[query] = result_slot_pending[sched_egress_query[query].slot];
+      query_busy[query] = result_slot_pending[sched_egress_query[query].slot];
       for (int unsigned index = 0; index < SEARCH_SENDS; index++) begin
         if (send_valid[index] && (send_slot[index] == sched_egress_query[query].slot)
             && (send_seq[index] != sched_egress_query[query].seq)) begin
-          egress_sched_busy[query] = 1'b1;
+          query_busy[query] = 1'b1;
         end
       end
     end
   end
+
+  // The answers are registered to keep the lookup and the search off the
+  // scheduler's pick, so they describe the previous cycle. The pending bit of
+  // a push reaches them three cycles after the decision, one before the
+  // scheduler can decide again. They reset to busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned query = 0; query <= NUM_LANES; query++) begin
+        answer_q[query].query <= '0;
+        answer_q[query].busy  <= 1'b1;
+      end
+    end else begin
+      for (int unsigned query = 0; query <= NUM_LANES; query++) begin
+        answer_q[query].query <= sched_egress_query[query];
+        answer_q[query].busy  <= query_busy[query];
+      end
+    end
+  end
+
+  assign egress_sched_answer = answer_q;
 
   // Flow query of the teardown
   always_comb begin

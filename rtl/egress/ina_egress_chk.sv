@@ -10,46 +10,50 @@ module ina_egress_chk
     parameter int unsigned CUR_SEND = 1,
     parameter int unsigned PORT_SEND = 3
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    sched_egress_result_valid,
-    input ina_send_desc_t                                          sched_egress_result,
-    input logic                                                    commit_egress_resend_valid,
-    input logic                                                    egress_commit_resend_ready,
-    input logic                                                    dp_egress_result_valid,
-    input ina_result_wr_t                                          dp_egress_result,
-    input logic                                                    m_axis_tvalid,
-    input logic                                                    m_axis_tready,
-    input logic            [               BEAT_W-1:0]             m_axis_tdata,
-    input logic                                                    m_axis_tlast,
-    input logic            [               DEST_W-1:0]             m_axis_tdest,
-    input logic            [        EGRESS_USER_W-1:0]             m_axis_tuser,
-    input ina_send_event_t                                         egress_ctrl_event,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     sched_egress_result_valid,
+    input ina_send_desc_t                                           sched_egress_result,
+    input logic                                                     commit_egress_resend_valid,
+    input logic                                                     egress_commit_resend_ready,
+    input logic                                                     dp_egress_result_valid,
+    input ina_result_wr_t                                           dp_egress_result,
+    input logic                                                     m_axis_tvalid,
+    input logic                                                     m_axis_tready,
+    input logic             [               BEAT_W-1:0]             m_axis_tdata,
+    input logic                                                     m_axis_tlast,
+    input logic             [               DEST_W-1:0]             m_axis_tdest,
+    input logic             [        EGRESS_USER_W-1:0]             m_axis_tuser,
+    input ina_send_event_t                                          egress_ctrl_event,
+    // Slot queries and their registered answers
+    input ina_slot_query_t  [              NUM_LANES:0]             sched_egress_query,
+    input logic             [              NUM_LANES:0]             query_busy,
+    input ina_slot_answer_t [              NUM_LANES:0]             egress_sched_answer,
     // Queues
-    input logic            [            NUM_SLOTS-1:0]             result_slot_pending,
-    input logic            [            NUM_FLOWS-1:0]             result_flow_pending,
-    input logic            [               FLOW_W-1:0]             commit_egress_flow_query,
-    input logic                                                    result_release,
-    input logic            [               SLOT_W-1:0]             result_release_slot,
-    input logic                                                    resend_stage_valid,
-    input logic            [   RESEND_QUEUE_DEPTH-1:0]             resend_queue_entry_valid,
-    input logic            [         SEARCH_SENDS-1:0]             send_valid,
-    input logic            [         SEARCH_SENDS-1:0][SLOT_W-1:0] send_slot,
-    input logic            [         SEARCH_SENDS-1:0][ SEQ_W-1:0] send_seq,
-    input logic            [                      1:0]             queue_stream_valid,
-    input ina_send_desc_t  [                      1:0]             queue_stream_head,
-    input logic            [                      1:0]             stream_queue_pop,
-    input logic            [                      1:0]             store_stream_valid,
-    input logic            [                      1:0][FLOW_W-1:0] store_stream_flow,
-    input logic            [                      1:0][ SEQ_W-1:0] store_stream_seq,
+    input logic             [            NUM_SLOTS-1:0]             result_slot_pending,
+    input logic             [            NUM_FLOWS-1:0]             result_flow_pending,
+    input logic             [               FLOW_W-1:0]             commit_egress_flow_query,
+    input logic                                                     result_release,
+    input logic             [               SLOT_W-1:0]             result_release_slot,
+    input logic                                                     resend_stage_valid,
+    input logic             [   RESEND_QUEUE_DEPTH-1:0]             resend_queue_entry_valid,
+    input logic             [         SEARCH_SENDS-1:0]             send_valid,
+    input logic             [         SEARCH_SENDS-1:0][SLOT_W-1:0] send_slot,
+    input logic             [         SEARCH_SENDS-1:0][ SEQ_W-1:0] send_seq,
+    input logic             [                      1:0]             queue_stream_valid,
+    input ina_send_desc_t   [                      1:0]             queue_stream_head,
+    input logic             [                      1:0]             stream_queue_pop,
+    input logic             [                      1:0]             store_stream_valid,
+    input logic             [                      1:0][FLOW_W-1:0] store_stream_flow,
+    input logic             [                      1:0][ SEQ_W-1:0] store_stream_seq,
     // Stream
-    input logic                                                    stream_store_rd_valid,
-    input logic            [               SLOT_W-1:0]             stream_store_rd_slot,
-    input logic            [$clog2(PAYLOAD_BEATS)-1:0]             stream_store_rd_beat,
-    input logic            [         STREAM_SENDS-1:0]             stream_send_valid,
-    input logic            [         STREAM_SENDS-1:0][FLOW_W-1:0] stream_send_flow,
-    input logic            [         STREAM_SENDS-1:0][SLOT_W-1:0] stream_send_slot,
-    input logic            [         STREAM_SENDS-1:0][ SEQ_W-1:0] stream_send_seq
+    input logic                                                     stream_store_rd_valid,
+    input logic             [               SLOT_W-1:0]             stream_store_rd_slot,
+    input logic             [$clog2(PAYLOAD_BEATS)-1:0]             stream_store_rd_beat,
+    input logic             [         STREAM_SENDS-1:0]             stream_send_valid,
+    input logic             [         STREAM_SENDS-1:0][FLOW_W-1:0] stream_send_flow,
+    input logic             [         STREAM_SENDS-1:0][SLOT_W-1:0] stream_send_slot,
+    input logic             [         STREAM_SENDS-1:0][ SEQ_W-1:0] stream_send_seq
 );
 
   localparam int unsigned QUEUES = 2;
@@ -73,6 +77,12 @@ module ina_egress_chk
   logic                                                overwrite_in_use;
   logic                                                clear_in_use;
   logic                                                query_flow_pending;
+
+  // Queries, lookups and pending bits of the previous cycle
+  logic                                                past_valid_q;
+  ina_slot_query_t  [     NUM_LANES:0]                 query_q;
+  logic             [     NUM_LANES:0]                 query_busy_q;
+  logic             [   NUM_SLOTS-1:0]                 slot_pending_q;
 
   // Heads whose result is in the store, and round robin skips of them
   logic             [      QUEUES-1:0]                 head_stored;
@@ -161,6 +171,20 @@ module ina_egress_chk
           && (send_seq[index] != sched_egress_result.seq)) begin
         clear_in_use = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q   <= 1'b0;
+      query_q        <= '0;
+      query_busy_q   <= '0;
+      slot_pending_q <= '0;
+    end else begin
+      past_valid_q   <= 1'b1;
+      query_q        <= sched_egress_query;
+      query_busy_q   <= query_busy;
+      slot_pending_q <= result_slot_pending;
     end
   end
 
@@ -312,6 +336,18 @@ module ina_egress_chk
   a_result_push_kind :
   assert property (sched_egress_result_valid |-> (sched_egress_result.kind != SEND_RESEND));
 
+  // Each answer is the lookup of the previous cycle, with the query it answered
+  for (genvar query = 0; query <= NUM_LANES; query++) begin : g_answer
+    a_answer_registered :
+    assert property (past_valid_q |->
+      (egress_sched_answer[query].query == query_q[query])
+      && (egress_sched_answer[query].busy == query_busy_q[query]));
+  end
+
+  // The push follows the decision by a cycle, and the slot was not pending then
+  a_decided_slot_not_pending :
+  assert property (sched_egress_result_valid |-> !slot_pending_q[sched_egress_result.slot]);
+
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
     a_pop_valid_head :
     assert property (stream_queue_pop[queue] |-> queue_stream_valid[queue]);
@@ -382,6 +418,9 @@ bind ina_egress ina_egress_chk #(
     .m_axis_tdest              (m_axis_tdest),
     .m_axis_tuser              (m_axis_tuser),
     .egress_ctrl_event         (egress_ctrl_event),
+    .sched_egress_query        (sched_egress_query),
+    .query_busy                (query_busy),
+    .egress_sched_answer       (egress_sched_answer),
     .result_slot_pending       (result_slot_pending),
     .result_flow_pending       (result_flow_pending),
     .commit_egress_flow_query  (commit_egress_flow_query),

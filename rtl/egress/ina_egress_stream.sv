@@ -11,7 +11,7 @@ module ina_egress_stream
 #(
     parameter int unsigned OUT_DEPTH = 3,
     localparam int unsigned QUEUES = 2,
-    localparam int unsigned SENDS = OUT_DEPTH + 3
+    localparam int unsigned SENDS = OUT_DEPTH + STREAM_STAGE_SENDS
 ) (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
@@ -215,7 +215,7 @@ module ina_egress_stream
     issue_info.dest        = cur_desc_q.dest;
     issue_info.user.bitmap = cur_desc_q.bitmap;
     issue_info.user.seq    = cur_desc_q.seq;
-    issue_info.user.flow   = 8'(cur_desc_q.flow);
+    issue_info.user.flow   = PORT_FLOW_W'(cur_desc_q.flow);
     issue_info.user.kind   = cur_desc_q.kind;
     issue_info.user.first  = (cur_beat_q == '0);
     issue_info.last        = cur_last_beat;

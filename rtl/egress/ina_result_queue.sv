@@ -16,19 +16,19 @@ module ina_result_queue
     input  logic                           clk,
     input  logic                           rst_n,
     // Push from the scheduler's descriptor register
-    input  logic                           push_valid,
-    input  ina_send_desc_t                 push_desc,
+    input  logic                           sched_queue_push_valid,
+    input  ina_send_desc_t                 sched_queue_push_desc,
     // Head
-    input  logic                           pop,
-    output logic                           head_valid,
-    output ina_send_desc_t                 head_desc,
+    input  logic                           stream_queue_pop,
+    output logic                           queue_stream_head_valid,
+    output ina_send_desc_t                 queue_stream_head_desc,
     // Last beat of a result or aborted send at the port
-    input  logic                           release_valid,
-    input  logic           [   SLOT_W-1:0] release_slot,
-    input  logic           [   FLOW_W-1:0] release_flow,
+    input  logic                           stream_queue_release_valid,
+    input  logic           [   SLOT_W-1:0] stream_queue_release_slot,
+    input  logic           [   FLOW_W-1:0] stream_queue_release_flow,
     // Slots and flows with a result send queued or streaming
-    output logic           [NUM_SLOTS-1:0] slot_pending,
-    output logic           [NUM_FLOWS-1:0] flow_pending
+    output logic           [NUM_SLOTS-1:0] queue_egress_slot_pending,
+    output logic           [NUM_FLOWS-1:0] queue_egress_flow_pending
 );
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
@@ -68,13 +68,13 @@ module ina_result_queue
 
   // The fetch reads the ring only when the head will be free as its data
   // arrives, so the RAM output never has to be held.
-  assign fetch = (fill_q != '0) && !fetch_valid_q && (!head_valid_q || pop);
+  assign fetch = (fill_q != '0) && !fetch_valid_q && (!head_valid_q || stream_queue_pop);
 
   // Ring pointers and fill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_index_q <= '0;
-    end else if (push_valid) begin
+    end else if (sched_queue_push_valid) begin
       write_index_q <= write_index_q + 1'b1;
     end
   end
@@ -90,19 +90,19 @@ module ina_result_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
-    end else if (push_valid != fetch) begin
-      fill_q <= push_valid ? fill_q + 1'b1 : fill_q - 1'b1;
+    end else if (sched_queue_push_valid != fetch) begin
+      fill_q <= sched_queue_push_valid ? fill_q + 1'b1 : fill_q - 1'b1;
     end
   end
 
-  assign ring_wr_data = RING_W'(push_desc);
+  assign ring_wr_data = RING_W'(sched_queue_push_desc);
 
   ina_ram_1r1w #(
       .WIDTH(RING_W),
       .DEPTH(DEPTH)
   ) u_ring (
       .clk    (clk),
-      .wr_en  (push_valid),
+      .wr_en  (sched_queue_push_valid),
       .wr_addr(write_index_q),
       .wr_data(ring_wr_data),
       .rd_en  (fetch),
@@ -122,7 +122,7 @@ module ina_result_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
-    end else if (fetch_valid_q || pop) begin
+    end else if (fetch_valid_q || stream_queue_pop) begin
       head_valid_q <= fetch_valid_q;
     end
   end
@@ -135,38 +135,38 @@ module ina_result_queue
     end
   end
 
-  assign head_valid = head_valid_q;
-  assign head_desc  = head_desc_q;
+  assign queue_stream_head_valid = head_valid_q;
+  assign queue_stream_head_desc  = head_desc_q;
 
   // Pending bit per slot
   always_comb begin
     pending_set   = '0;
     pending_clear = '0;
-    if (push_valid) begin
-      pending_set[push_desc.slot] = 1'b1;
+    if (sched_queue_push_valid) begin
+      pending_set[sched_queue_push_desc.slot] = 1'b1;
     end
-    if (release_valid) begin
-      pending_clear[release_slot] = 1'b1;
+    if (stream_queue_release_valid) begin
+      pending_clear[stream_queue_release_slot] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
-    end else if (push_valid || release_valid) begin
+    end else if (sched_queue_push_valid || stream_queue_release_valid) begin
       pending_q <= (pending_q & ~pending_clear) | pending_set;
     end
   end
 
-  assign slot_pending = pending_q;
+  assign queue_egress_slot_pending = pending_q;
 
   // Pending count per flow
   for (genvar flow = 0; flow < NUM_FLOWS; flow ++) begin : g_flow
     logic count_up;
     logic count_down;
 
-    assign count_up   = push_valid && (push_desc.flow == FLOW_W'(unsigned'(flow)));
-    assign count_down = release_valid && (release_flow == FLOW_W'(unsigned'(flow)));
+    assign count_up   = sched_queue_push_valid && (sched_queue_push_desc.flow == FLOW_W'(unsigned'(flow)));
+    assign count_down = stream_queue_release_valid && (stream_queue_release_flow == FLOW_W'(unsigned'(flow)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -176,7 +176,7 @@ module ina_result_queue
       end
     end
 
-    assign flow_pending[flow] = (flow_count_q[flow] != '0);
+    assign queue_egress_flow_pending[flow] = (flow_count_q[flow] != '0);
   end
 
 endmodule

@@ -14,17 +14,17 @@ module ina_result_store
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     // Result and aborted descriptors as they are pushed
-    input  logic                                                   clear_valid,
-    input  logic           [               SLOT_W-1:0]             clear_slot,
-    input  logic           [               FLOW_W-1:0]             clear_flow,
+    input  logic                                                   sched_store_clear_valid,
+    input  logic           [               SLOT_W-1:0]             sched_store_clear_slot,
+    input  logic           [               FLOW_W-1:0]             sched_store_clear_flow,
     // Folded groups from the datapath
     input  logic                                                   dp_store_wr_valid,
     input  ina_result_wr_t                                         dp_store_wr,
     // Queue head lookups
-    input  logic           [              LOOKUPS-1:0][SLOT_W-1:0] lookup_slot,
-    output logic           [              LOOKUPS-1:0]             lookup_valid,
-    output logic           [              LOOKUPS-1:0][FLOW_W-1:0] lookup_flow,
-    output logic           [              LOOKUPS-1:0][ SEQ_W-1:0] lookup_seq,
+    input  logic           [              LOOKUPS-1:0][SLOT_W-1:0] stream_store_lookup_slot,
+    output logic           [              LOOKUPS-1:0]             store_stream_lookup_valid,
+    output logic           [              LOOKUPS-1:0][FLOW_W-1:0] store_stream_lookup_flow,
+    output logic           [              LOOKUPS-1:0][ SEQ_W-1:0] store_stream_lookup_seq,
     // Beat reads, data and invalid flag one cycle later
     input  logic                                                   stream_store_rd_valid,
     input  logic           [               SLOT_W-1:0]             stream_store_rd_slot,
@@ -60,8 +60,8 @@ module ina_result_store
     logic write_hit;
     logic first_group;
 
-    assign clear_hit   = clear_valid && (clear_slot == SLOT_W'(unsigned'(slot)));
-    assign write_hit   = dp_store_wr_valid && (dp_store_wr.slot == SLOT_W'(unsigned'(slot)));
+    assign clear_hit   = sched_store_clear_valid && (sched_store_clear_slot == SLOT_W'(unsigned'(slot)));
+    assign write_hit = dp_store_wr_valid && (dp_store_wr.slot == SLOT_W'(unsigned'(slot)));
     assign first_group = (dp_store_wr.group == '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -85,7 +85,7 @@ module ina_result_store
     // Flow, seq and invalid are qualified by the reset valid flag
     always_ff @(posedge clk) begin
       if (clear_hit) begin
-        slot_flow_q[slot] <= clear_flow;
+        slot_flow_q[slot] <= sched_store_clear_flow;
       end
     end
 
@@ -116,11 +116,11 @@ module ina_result_store
   // later, so the lookup takes that seq from the flag write meanwhile.
   always_comb begin
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
-      lookup_valid[port] = slot_valid_q[lookup_slot[port]];
-      lookup_flow[port]  = slot_flow_q[lookup_slot[port]];
-      lookup_seq[port]   = slot_seq_q[lookup_slot[port]];
-      if (flag_write_q[lookup_slot[port]] && flag_first_q) begin
-        lookup_seq[port] = flag_seq_q;
+      store_stream_lookup_valid[port] = slot_valid_q[stream_store_lookup_slot[port]];
+      store_stream_lookup_flow[port]  = slot_flow_q[stream_store_lookup_slot[port]];
+      store_stream_lookup_seq[port]   = slot_seq_q[stream_store_lookup_slot[port]];
+      if (flag_write_q[stream_store_lookup_slot[port]] && flag_first_q) begin
+        store_stream_lookup_seq[port] = flag_seq_q;
       end
     end
   end

@@ -13,18 +13,18 @@ module ina_send_queue
     input  logic                       clk,
     input  logic                       rst_n,
     // Push side
-    input  logic                       push_valid,
-    input  ina_send_desc_t             push_desc,
-    output logic                       push_ready,
+    input  logic                       commit_queue_push_valid,
+    input  ina_send_desc_t             commit_queue_push_desc,
+    output logic                       queue_commit_push_ready,
     // Head
-    input  logic                       pop,
-    output logic                       head_valid,
-    output ina_send_desc_t             head_desc,
+    input  logic                       stream_queue_pop,
+    output logic                       queue_stream_head_valid,
+    output ina_send_desc_t             queue_stream_head_desc,
     // Input stage and every entry
-    output logic                       stage_valid,
-    output ina_send_desc_t             stage_desc,
-    output logic           [DEPTH-1:0] entry_valid,
-    output ina_send_desc_t [DEPTH-1:0] entry_desc
+    output logic                       queue_egress_stage_valid,
+    output ina_send_desc_t             queue_egress_stage_desc,
+    output logic           [DEPTH-1:0] queue_egress_entry_valid,
+    output ina_send_desc_t [DEPTH-1:0] queue_egress_entry_desc
 );
 
   localparam int unsigned DESC_W = $bits(ina_send_desc_t);
@@ -36,17 +36,19 @@ module ina_send_queue
   logic           [DEPTH-1:0] shifted_valid;
   logic           [DEPTH-1:0] next_valid;
 
-  // Input stage, the descriptor flops load every cycle
+  // Input stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= push_valid;
+      stage_valid_q <= commit_queue_push_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_desc_q <= push_desc;
+    if (commit_queue_push_valid) begin
+      stage_desc_q <= commit_queue_push_desc;
+    end
   end
 
   ina_shift_queue #(
@@ -57,29 +59,29 @@ module ina_send_queue
       .rst_n      (rst_n),
       .push       (stage_valid_q),
       .push_data  (stage_desc_q),
-      .pop        (pop),
+      .pop        (stream_queue_pop),
       .entry_valid(queue_valid_q),
       .entry_data (queue_desc_q)
   );
 
   // Occupancy after this cycle's pop and push, contiguous from entry 0
-  assign shifted_valid = pop ? {1'b0, queue_valid_q[DEPTH-1:1]} : queue_valid_q;
+  assign shifted_valid = stream_queue_pop ? {1'b0, queue_valid_q[DEPTH-1:1]} : queue_valid_q;
   assign next_valid = shifted_valid | ({shifted_valid[DEPTH-2:0], 1'b1} & {DEPTH{stage_valid_q}});
 
   // Room for one more push counts the one now in the stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_ready <= 1'b0;
+      queue_commit_push_ready <= 1'b0;
     end else begin
-      push_ready <= !next_valid[DEPTH-1] && !(push_valid && next_valid[DEPTH-2]);
+      queue_commit_push_ready <= !next_valid[DEPTH-1] && !(commit_queue_push_valid && next_valid[DEPTH-2]);
     end
   end
 
-  assign head_valid  = queue_valid_q[0];
-  assign head_desc   = queue_desc_q[0];
-  assign stage_valid = stage_valid_q;
-  assign stage_desc  = stage_desc_q;
-  assign entry_valid = queue_valid_q;
-  assign entry_desc  = queue_desc_q;
+  assign queue_stream_head_valid  = queue_valid_q[0];
+  assign queue_stream_head_desc   = queue_desc_q[0];
+  assign queue_egress_stage_valid = stage_valid_q;
+  assign queue_egress_stage_desc  = stage_desc_q;
+  assign queue_egress_entry_valid = queue_valid_q;
+  assign queue_egress_entry_desc  = queue_desc_q;
 
 endmodule

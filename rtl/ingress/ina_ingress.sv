@@ -48,15 +48,6 @@ module ina_ingress
     logic [SEQ_W-1:0] seq;
   } entry_header_t;
 
-  typedef struct packed {
-    logic [STAMP_W-1:0] stamp;
-    logic [SLOT_W-1:0]  slot;
-    logic [COUNT_W-1:0] count;
-    logic               complete;
-    logic [GTAG_W-1:0]  group_tag;
-    logic [MASK_W-1:0]  mask;
-  } entry_verdict_t;
-
   typedef logic [NUM_ENTRIES-1:0][ENTRY_W-1:0] queue_entries_t;
 
   // Receive state
@@ -87,7 +78,7 @@ module ina_ingress
   entry_state_e                        entry_state_q      [NUM_ENTRIES];
   entry_state_e                        entry_state_d      [NUM_ENTRIES];
   entry_header_t                       entry_header_q     [NUM_ENTRIES];
-  entry_verdict_t                      entry_verdict_q    [NUM_ENTRIES];
+  ina_verdict_t                        entry_verdict_q    [NUM_ENTRIES];
   logic            [  NUM_ENTRIES-1:0] entry_verdict_hit;
   logic            [  NUM_ENTRIES-1:0] entry_release_hit;
   logic            [      ENTRY_W-1:0] alloc_entry;
@@ -104,8 +95,12 @@ module ina_ingress
   logic                                head_load;
   entry_header_t                       head_header_d;
   entry_header_t                       head_header_q;
-  entry_verdict_t                      head_verdict_d;
-  entry_verdict_t                      head_verdict_q;
+  ina_verdict_t                        head_verdict_d;
+  // The head copy keeps the whole verdict, but its entry number and applied
+  // flag are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  ina_verdict_t                        head_verdict_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Commit request and drop outputs
   logic                                commit_req_valid_q;
@@ -150,11 +145,12 @@ module ina_ingress
       rx_rank_q     <= '0;
       rx_range_ok_q <= 1'b0;
     end else if (rx_header_beat) begin
-      rx_entry_q    <= alloc_entry;
-      rx_flow_q     <= rx_header.flow[FLOW_W-1:0];
-      rx_seq_q      <= rx_header.seq;
-      rx_rank_q     <= rx_header.rank[RANK_W-1:0];
-      rx_range_ok_q <= (rx_header.flow < 8'(NUM_FLOWS)) && (rx_header.rank < 8'(MAX_WORKERS));
+      rx_entry_q <= alloc_entry;
+      rx_flow_q <= rx_header.flow[FLOW_W-1:0];
+      rx_seq_q <= rx_header.seq;
+      rx_rank_q <= rx_header.rank[RANK_W-1:0];
+      rx_range_ok_q <= (rx_header.flow < PORT_FLOW_W'(NUM_FLOWS))
+          && (rx_header.rank < PORT_RANK_W'(MAX_WORKERS));
     end
   end
 
@@ -290,12 +286,7 @@ module ina_ingress
     end else begin
       for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
         if (queue_push && entry_verdict_hit[entry]) begin
-          entry_verdict_q[entry].stamp     <= commit_ingress_verdict.stamp;
-          entry_verdict_q[entry].slot      <= commit_ingress_verdict.slot;
-          entry_verdict_q[entry].count     <= commit_ingress_verdict.count;
-          entry_verdict_q[entry].complete  <= commit_ingress_verdict.complete;
-          entry_verdict_q[entry].group_tag <= commit_ingress_verdict.group_tag;
-          entry_verdict_q[entry].mask      <= commit_ingress_verdict.mask;
+          entry_verdict_q[entry] <= commit_ingress_verdict;
         end
       end
     end
@@ -334,13 +325,8 @@ module ina_ingress
       head_header_d  = entry_header_q[queue_entry_q[1]];
       head_verdict_d = entry_verdict_q[queue_entry_q[1]];
     end else begin
-      head_header_d            = entry_header_q[commit_ingress_verdict.entry];
-      head_verdict_d.stamp     = commit_ingress_verdict.stamp;
-      head_verdict_d.slot      = commit_ingress_verdict.slot;
-      head_verdict_d.count     = commit_ingress_verdict.count;
-      head_verdict_d.complete  = commit_ingress_verdict.complete;
-      head_verdict_d.group_tag = commit_ingress_verdict.group_tag;
-      head_verdict_d.mask      = commit_ingress_verdict.mask;
+      head_header_d  = entry_header_q[commit_ingress_verdict.entry];
+      head_verdict_d = commit_ingress_verdict;
     end
   end
 

@@ -5,8 +5,9 @@
 // of its slot waits in the other lane, and two heads of one slot generation
 // with consecutive counts go together as one merged pass. A completing or
 // abort pass also waits for the fold gap on its slot and until no send of
-// another sequence still reads the slot's result. Its result descriptor leaves
-// from a register in the cycle after the decision, together with the pass.
+// another sequence still reads the slot's result, which the egress answers a
+// cycle late. Its result descriptor leaves from a register in the cycle after
+// the decision, together with the pass.
 module ina_sched
   import ina_pkg::*;
 (
@@ -27,7 +28,7 @@ module ina_sched
     output logic                                               sched_egress_result_valid,
     output ina_send_desc_t                                     sched_egress_result,
     output ina_slot_query_t   [  NUM_LANES:0]                  sched_egress_query,
-    input  logic              [  NUM_LANES:0]                  egress_sched_busy
+    input  ina_slot_answer_t  [  NUM_LANES:0]                  egress_sched_answer
 );
 
   localparam int unsigned WAIT_W = $clog2(PASS_CYCLES);
@@ -39,6 +40,7 @@ module ina_sched
   logic                                                   issue_open;
   logic              [HISTORY_DEPTH-1:0]                  recent_valid_q;
   logic              [HISTORY_DEPTH-1:0][     SLOT_W-1:0] recent_slot_q;
+  logic                                                   history_shift;
 
   // Ordering against the other lane
   ina_entry_status_t [    NUM_LANES-1:0][NUM_ENTRIES-1:0] other_entries;
@@ -50,6 +52,7 @@ module ina_sched
 
   // Holds of completing and abort passes
   logic              [      NUM_LANES:0]                  query_recent;
+  logic              [      NUM_LANES:0]                  query_answered;
   logic              [      NUM_LANES:0]                  query_hold;
 
   // Merge of the two heads
@@ -117,6 +120,8 @@ module ina_sched
   end
 
   // Fold gap and stored result in use
+  // The egress answers the query of the previous cycle. A head or abort that
+  // has just changed has no answer yet and counts as busy for one cycle.
   always_comb begin
     for (int unsigned query = 0; query <= NUM_LANES; query++) begin
       query_recent[query] = 1'b0;
@@ -125,7 +130,9 @@ module ina_sched
           query_recent[query] = 1'b1;
         end
       end
-      query_hold[query] = query_recent[query] || egress_sched_busy[query];
+      query_answered[query] = (egress_sched_answer[query].query == sched_egress_query[query]);
+      query_hold[query] = query_recent[query] || egress_sched_answer[query].busy
+                          || !query_answered[query];
     end
   end
 
@@ -233,11 +240,15 @@ module ina_sched
   end
 
   // Recent decisions, youngest first
+  // The history shifts every cycle while a decision is in it, so that an
+  // entry's position stays its age. Shifting on decide alone would not.
+  assign history_shift = decide || (|recent_valid_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_valid_q <= '0;
       recent_slot_q  <= '0;
-    end else begin
+    end else if (history_shift) begin
       recent_valid_q   <= {recent_valid_q[HISTORY_DEPTH-2:0], decide};
       recent_slot_q[0] <= pass_d.slot;
       for (int unsigned age = 1; age < HISTORY_DEPTH; age++) begin
@@ -265,8 +276,9 @@ module ina_sched
 
   // Descriptor register
   // The descriptor leaves from flops to keep the head compares and the pick
-  // off the egress port budget. The busy hold still sees it in time, because
-  // the next pass on any slot is at least PASS_CYCLES away.
+  // off the egress port budget. The busy answer still sees its pending bit in
+  // time, three cycles after the decision, because the next pass on any slot
+  // is at least PASS_CYCLES away.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_egress_result_valid <= 1'b0;

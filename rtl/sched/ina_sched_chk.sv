@@ -18,7 +18,7 @@ module ina_sched_chk
     input logic                                               sched_egress_result_valid,
     input ina_send_desc_t                                     sched_egress_result,
     input ina_slot_query_t   [  NUM_LANES:0]                  sched_egress_query,
-    input logic              [  NUM_LANES:0]                  egress_sched_busy
+    input ina_slot_answer_t  [  NUM_LANES:0]                  egress_sched_answer
 );
 
   localparam int unsigned GAP_DEPTH = PASS_FOLD_GAP - 1;
@@ -27,7 +27,10 @@ module ina_sched_chk
   ina_head_t         [NUM_LANES-1:0]                  other_head;
   logic                                               decision;
   logic              [NUM_LANES-1:0]                  order_violation;
+  logic              [  NUM_LANES:0]                  answer_busy;
+  logic              [  NUM_LANES:0]                  answer_stale;
   logic              [  NUM_LANES:0]                  held_pass_taken;
+  logic              [  NUM_LANES:0]                  unanswered_pass_taken;
   logic              [GAP_DEPTH-1:0]                  pass_history_valid_q;
   logic              [GAP_DEPTH-1:0][     SLOT_W-1:0] pass_history_slot_q;
   logic                                               gap_violation;
@@ -102,13 +105,21 @@ module ina_sched_chk
     end
   end
 
-  // Completing or abort pass decided while a send of another sequence reads the slot
+  // Completing or abort pass decided while a send of another sequence reads
+  // the slot, or on an answer to an earlier query
   always_comb begin
+    for (int unsigned query = 0; query <= NUM_LANES; query++) begin
+      answer_busy[query]  = egress_sched_answer[query].busy;
+      answer_stale[query] = (egress_sched_answer[query].query != sched_egress_query[query]);
+    end
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       held_pass_taken[lane] = sched_ingress_pop[lane] && ingress_sched_head[lane].complete
-                              && egress_sched_busy[lane];
+                              && answer_busy[lane];
+      unanswered_pass_taken[lane] = sched_ingress_pop[lane] && ingress_sched_head[lane].complete
+                                    && answer_stale[lane];
     end
-    held_pass_taken[NUM_LANES] = sched_commit_abort_ready && egress_sched_busy[NUM_LANES];
+    held_pass_taken[NUM_LANES] = sched_commit_abort_ready && answer_busy[NUM_LANES];
+    unanswered_pass_taken[NUM_LANES] = sched_commit_abort_ready && answer_stale[NUM_LANES];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,6 +212,9 @@ module ina_sched_chk
   a_held_pass_not_taken :
   assert property (held_pass_taken == '0);
 
+  a_unanswered_pass_not_taken :
+  assert property (unanswered_pass_taken == '0);
+
   // Reset
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
@@ -226,5 +240,5 @@ bind ina_sched ina_sched_chk u_sched_chk (
     .sched_egress_result_valid(sched_egress_result_valid),
     .sched_egress_result      (sched_egress_result),
     .sched_egress_query       (sched_egress_query),
-    .egress_sched_busy        (egress_sched_busy)
+    .egress_sched_answer      (egress_sched_answer)
 );

@@ -33,12 +33,12 @@ module ina_top
     input  logic                     psel,
     input  logic                     penable,
     input  logic                     pwrite,
-    input  logic [             11:0] paddr,
-    input  logic [             31:0] pwdata,
-    input  logic [              3:0] pstrb,
-    input  logic [              2:0] pprot,
+    input  logic [   APB_ADDR_W-1:0] paddr,
+    input  logic [   APB_DATA_W-1:0] pwdata,
+    input  logic [   APB_STRB_W-1:0] pstrb,
+    input  logic [   APB_PROT_W-1:0] pprot,
     output logic                     pready,
-    output logic [             31:0] prdata,
+    output logic [   APB_DATA_W-1:0] prdata,
     output logic                     pslverr,
     output logic                     irq
 );
@@ -76,7 +76,7 @@ module ina_top
   logic                                               sched_egress_result_valid;
   ina_send_desc_t                                     sched_egress_result;
   ina_slot_query_t   [  NUM_LANES:0]                  sched_egress_query;
-  logic              [  NUM_LANES:0]                  egress_sched_busy;
+  ina_slot_answer_t  [  NUM_LANES:0]                  egress_sched_answer;
 
   // Teardown and re-sends
   logic                                               commit_sched_abort_valid;
@@ -183,7 +183,7 @@ module ina_top
       .sched_egress_result_valid(sched_egress_result_valid),
       .sched_egress_result      (sched_egress_result),
       .sched_egress_query       (sched_egress_query),
-      .egress_sched_busy        (egress_sched_busy)
+      .egress_sched_answer      (egress_sched_answer)
   );
 
   // Accumulator store and reduction datapath
@@ -206,7 +206,7 @@ module ina_top
       .sched_egress_result_valid (sched_egress_result_valid),
       .sched_egress_result       (sched_egress_result),
       .sched_egress_query        (sched_egress_query),
-      .egress_sched_busy         (egress_sched_busy),
+      .egress_sched_answer       (egress_sched_answer),
       .commit_egress_resend_valid(commit_egress_resend_valid),
       .commit_egress_resend      (commit_egress_resend),
       .egress_commit_resend_ready(egress_commit_resend_ready),
