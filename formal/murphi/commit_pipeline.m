@@ -126,6 +126,7 @@ var
   stream: stream_t;
   workers: array[worker_t] of worker_entry_t;
   extra_budget: budget_t;
+  answer_clear: array[lane_t] of boolean;
 
 -- Helpers
 
@@ -397,12 +398,26 @@ begin
     (stream.kind != IDLE & stream.slot = k & stream.seq != gen);
 end;
 
-function completing_may_go(k: slot_t; gen: seq_t; a: stamp_t; b: stamp_t): boolean;
+-- The scheduler sees the egress's answer of the previous cycle, and only
+-- when that answer was for the same slot and sequence (answer_clear). The
+-- progress invariant asks the egress directly instead, because a stale answer
+-- is replaced one cycle later.
+function completing_may_go(k: slot_t; a: stamp_t; b: stamp_t; answered: boolean): boolean;
 begin
   return
     !others_waiting(k, a, b) &
     passes[k].age = FOLD_GAP &
-    !previous_send_pending(k, gen);
+    answered;
+end;
+
+function answer_of(l: lane_t; registered: boolean): boolean;
+var e: buffer_entry_t;
+begin
+  if registered then
+    return answer_clear[l];
+  endif;
+  e := lanes[l].entries[0];
+  return !previous_send_pending(slot_of(e.seq), e.seq);
 end;
 
 function head_committed(l: lane_t): boolean;
@@ -410,7 +425,16 @@ begin
   return lanes[l].used > 0 & lanes[l].entries[0].state = COMMITTED;
 end;
 
-function head_eligible(l: lane_t): boolean;
+-- The hold of a merged pass is that of its completing head
+function completing_lane(h0: buffer_entry_t): lane_t;
+begin
+  if h0.completing then
+    return 0;
+  endif;
+  return 1;
+end;
+
+function head_eligible(l: lane_t; registered: boolean): boolean;
 var e: buffer_entry_t;
 begin
   if !head_committed(l) then
@@ -421,7 +445,7 @@ begin
     return false;
   endif;
   if e.completing then
-    return completing_may_go(slot_of(e.seq), e.seq, e.stamp, e.stamp);
+    return completing_may_go(slot_of(e.seq), e.stamp, e.stamp, answer_of(l, registered));
   endif;
   return true;
 end;
@@ -476,7 +500,8 @@ begin
     merged := slot_of(h0.seq) = slot_of(h1.seq) & h0.seq = h1.seq &
               (h0.count + 1 = h1.count | h1.count + 1 = h0.count);
     if merged & (h0.completing | h1.completing) then
-      merged := completing_may_go(slot_of(h0.seq), h0.seq, h0.stamp, h1.stamp);
+      merged := completing_may_go(slot_of(h0.seq), h0.stamp, h1.stamp,
+                                  answer_of(completing_lane(h0), true));
     endif;
     if merged then
       if h0.count < h1.count then
@@ -496,7 +521,7 @@ begin
   -- otherwise the older eligible head
   pick_valid := false;
   for l: lane_t do
-    if head_eligible(l) then
+    if head_eligible(l, true) then
       if !pick_valid then
         pick := l;
         pick_valid := true;
@@ -653,6 +678,8 @@ procedure cycle(send0: boolean; w0: worker_t; j0: offset_t;
 var s0: seq_t;
 var s1: seq_t;
 var take1: boolean;
+var query_seq: array[lane_t] of seq_t;
+var query_clear: array[lane_t] of boolean;
 begin
   -- sends are taken before this cycle's results move the windows
   if send0 then
@@ -669,9 +696,27 @@ begin
   endif;
 
   egress_step(ready, lose_mask);
+
+  -- the egress answers this cycle's heads in the next cycle
+  for l: lane_t do
+    query_clear[l] := false;
+    if head_committed(l) then
+      query_seq[l] := lanes[l].entries[0].seq;
+      query_clear[l] := answer_of(l, false);
+    endif;
+  endfor;
+
   schedule_step();
   commit_write_step();
   commit_read_step();
+
+  -- an answer counts only for a head of the same sequence
+  for l: lane_t do
+    answer_clear[l] := false;
+    if query_clear[l] & head_committed(l) then
+      answer_clear[l] := lanes[l].entries[0].seq = query_seq[l];
+    endif;
+  endfor;
 
   if send0 then
     arrive(0, w0, s0);
@@ -736,6 +781,9 @@ begin
     endfor;
   endfor;
   extra_budget := EXTRA_BUDGET;
+  for l: lane_t do
+    answer_clear[l] := false;
+  endfor;
 end;
 
 -- One rule is one clock cycle. Its parameters are the packets that end on
@@ -795,7 +843,7 @@ function pass_can_issue(): boolean;
 var h0: buffer_entry_t;
 var h1: buffer_entry_t;
 begin
-  if head_eligible(0) | head_eligible(1) then
+  if head_eligible(0, false) | head_eligible(1, false) then
     return true;
   endif;
   if head_committed(0) & head_committed(1) then
@@ -803,7 +851,8 @@ begin
     h1 := lanes[1].entries[0];
     if slot_of(h0.seq) = slot_of(h1.seq) & h0.seq = h1.seq &
        (h0.count + 1 = h1.count | h1.count + 1 = h0.count) then
-      return completing_may_go(slot_of(h0.seq), h0.seq, h0.stamp, h1.stamp);
+      return completing_may_go(slot_of(h0.seq), h0.stamp, h1.stamp,
+                               answer_of(completing_lane(h0), false));
     endif;
   endif;
   return false;
