@@ -7,9 +7,11 @@ the plan and reported the faults they could show. A second review of the plan
 added four more cases. A later change, which gave the result queue one place
 per slot, dropped its hold for room and registered the scheduler's result
 descriptor, was reviewed in the same way by reviewers who had no part in it,
-and its three rows close the table. The table keeps each case, how serious it
-was, what changed in the design, and the test that covers it. A test named here is in
-``dv/tests/top.list`` unless the column says otherwise.
+and its three rows follow those of the plan. The last row is the change that
+registered the egress's busy answers, which waits for the same review. The
+table keeps each case, how serious it was, what changed in the design, and the
+test that covers it. A test named here is in ``dv/tests/top.list`` unless the
+column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -173,9 +175,27 @@ was, what changed in the design, and the test that covers it. A test named here 
        and a queued or streaming result counts for every sequence number.
      - ``make model``, with the figures of the updated model in the protocol
        models document
+   * - The pass choice runs from the ingress head registers through the
+       scheduler and the egress busy lookup back to the ingress pops. Each of
+       the three units is laid out against 40% of the period at every port,
+       so their budgets for this one path add up to more than a period, and
+       only the synthesis of the whole block times it.
 
-The following cases were worked through the change with no fault found.
-Every decision is at least four cycles after the previous one, and the
+       PENDING-REVIEW
+     - serious
+     - The egress registers each busy answer together with the query it
+       answered, and the scheduler counts an answer to another query as busy.
+       A pushed result reaches the answers three cycles after its decision and
+       a re-send two cycles after C4, both before a pass on the slot can be
+       decided (design description, section Holds). A new completing head now
+       waits one cycle for its answer, so most results leave 38 cycles after
+       ``tlast`` instead of 37.
+     - every ``lockstep`` row, ``burst`` and ``latency``; the checker
+       assertions ``a_answer_registered``, ``a_decided_slot_not_pending`` and
+       ``a_unanswered_pass_not_taken``; ``make model``
+
+The following cases were worked through the result queue change with no fault
+found. Every decision is at least four cycles after the previous one, and the
 pending bit of a pushed slot is set two cycles after its decision, so no
 busy query misses a descriptor that is still in the scheduler's register.
 The teardown walker's flow query covers that register and sees the pending

@@ -250,7 +250,8 @@ in the four cycles after the pass issues, and the read of group 3 frees the
 entry.
 
 For an idle block and ``m_axis_tready`` high, the completing contribution of a
-slot moves through the block on fixed cycles.
+slot moves through the block on fixed cycles. The table takes the usual case,
+in which the lane head before it was not of the same slot and sequence number.
 
 .. list-table::
    :header-rows: 1
@@ -265,21 +266,28 @@ slot moves through the block on fixed cycles.
    * - T+5
      - Verdict (C4)
    * - T+6
-     - Entry queued at the lane head, scheduler decision
+     - Entry queued at the lane head, slot query to the egress
    * - T+7
+     - Registered answer, scheduler decision
+   * - T+8
      - Pass issues (cycle P), read of group 0
-   * - T+10
+   * - T+11
      - Read of group 3, the entry is freed
-   * - T+32
-     - Result group 0 leaves the datapath (P+25) and is written to the store
    * - T+33
-     - The stored result is valid
+     - Result group 0 leaves the datapath (P+25) and is written to the store
    * - T+34
-     - The egress picks the descriptor
+     - The stored result is valid
    * - T+35
+     - The egress picks the descriptor
+   * - T+36
      - Read of beat 0 from the result store
-   * - T+37
+   * - T+38
      - First result beat on ``m_axis``
+
+When the previous head of the lane had the same slot and sequence number, for
+example the other contribution of a two-worker slot, the egress has already
+answered that query. The decision then falls in T+6 and the first beat leaves
+in T+37.
 
 Pass scheduler
 --------------
@@ -292,6 +300,14 @@ completing or abort pass pushes its result descriptor in that same cycle from a
 register (``sched_egress_result_valid``). The descriptor is registered so that
 the head fields and the pick do not drive the 111-bit descriptor into the
 egress in the decision cycle.
+
+The busy answers of the egress come from a register as well (see `Busy and
+flow queries`_). The pick therefore starts at the head registers of the lanes,
+the scheduler's own history and the egress's answer register, and ends at the
+pops, so it crosses no more than the ingress and the scheduler within a cycle.
+We had it run through the egress lookup before, and with each unit laid out
+against 40% of the period at every port, the three budgets came to more than
+one period.
 
 Eligibility by commit order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -336,9 +352,10 @@ the following is true.
        cycles before.
      - The fold reads all four phases, and the accumulator writes of the
        previous pass on the slot must have landed first.
-   * - The egress reports the slot busy. A result send of the slot is still
-       pending, or a re-send or a send in the stream master reads the slot's
-       stored result with another sequence number.
+   * - The egress's answer reports the slot busy, or answers another query.
+       The answer is busy when a result send of the slot was pending in the
+       previous cycle, or a re-send or a send in the stream master read the
+       slot's stored result with another sequence number.
      - The fold would overwrite a stored result while it is still being sent,
        for example a re-send of the previous generation.
 
@@ -346,9 +363,34 @@ There is no hold for room in the result queue. The busy hold keeps a slot's
 next completing or abort pass back until the last beat of the slot's previous
 result has left the port, so no slot ever has two result descriptors in the
 egress, and the queue has one place for every slot (see `Result bursts and
-lane backpressure`_). The descriptor register adds no hazard to the busy hold.
-The pushed slot's pending bit is visible two cycles after the decision, while
-the next decision on any slot is at least four cycles away.
+lane backpressure`_).
+
+The answer describes the egress one cycle back, so the hold is only safe if
+nothing that makes a slot busy appears in the egress without reaching the
+answers before the scheduler can act on it. Three things can appear.
+
+* A result send. Its descriptor leaves the register in D+1 after the
+  decision in D, the pending bit is set from D+2 and the answer shows it from
+  D+3. The next decision on any slot is in D+4 at the earliest.
+* A re-send of another sequence number. It is offered in C4 in some cycle c,
+  sits in the re-send queue's input stage from c+1 and is in the answers from
+  c+2. Such a re-send is committed before the completing contribution of the
+  slot's current generation, because the slot is done from that commit on and
+  a retransmit of an older generation is then stale. The completing
+  contribution's verdict is therefore in c+1 or later, its head is visible in
+  c+2 at the earliest, and the first answer to its query arrives in c+3. An
+  abort is later still. The walker leaves its lanes step only once C4 holds
+  no commit of the flow, so its request is valid from c+3 and answered from
+  c+4.
+* A send moving from a queue into the stream master. It is searched in every
+  cycle on its way, in the queue and then in the picked stage, so no answer
+  misses it.
+
+A send that leaves the egress shows in the answers one cycle late, which can
+only hold a pass back for a cycle and never lets one through early. A new
+head or abort request has no answer yet and is held for one cycle, which adds
+a cycle to the latency of most results (see `The lane head and the pass`_).
+Regular passes do not look at the answers, so the line rate is unchanged.
 
 Because the completing contribution is the newest of its generation, the order
 rule already keeps it waiting until the other contributions of its slot have
@@ -696,8 +738,11 @@ Busy and flow queries
 ~~~~~~~~~~~~~~~~~~~~~
 
 The scheduler asks three slot queries each cycle, the (slot, seq) of the
-lane 0 head, of the lane 1 head and of the abort request, and gets the answers
-in the same cycle. A query is busy when either of the following holds.
+lane 0 head, of the lane 1 head and of the abort request. The egress registers
+each answer together with the query it answered (``egress_sched_answer``), and
+the scheduler uses an answer only while its query is still the one it asks.
+Any other answer counts as busy. A query is busy when either of the following
+holds.
 
 * The slot's pending bit is set, whatever the sequence number. This is a
   lookup by index. The pending send cannot carry the query's own sequence
@@ -803,7 +848,7 @@ result adds eight cycles to the latency of those behind it. In the worst burst
 above a result waits about 60 x 8 = 480 cycles, so the 128-cycle latency of
 the requirement holds only while fewer than about 11 results are queued
 ((128 - 37) / 8). The ``burst`` test of ``make test`` is that case. It takes
-all 128 results without lowering ``tready``, and its last results leave 486
+all 128 results without lowering ``tready``, and its last results leave 487
 cycles after their ``tlast``.
 
 Holds checked against the new queue
@@ -820,9 +865,9 @@ Holds checked against the new queue
        entries.
    * - No two result sends of one slot
      - The pending bit is set at the push, one cycle after the decision, and
-       cleared by the last beat at the port. It is visible two cycles after
-       the decision, and the next decision on any slot is at least four
-       cycles after it.
+       cleared by the last beat at the port. It reaches the registered answer
+       three cycles after the decision, and the next decision on any slot is
+       at least four cycles after it.
    * - A stored result is never overwritten while a send of it is queued or
        streaming
      - A result send is covered by its pending bit. A re-send, or a send in
@@ -842,7 +887,8 @@ Holds checked against the new queue
      - Held by the same fold gap and busy rules. The abort's descriptor is
        pushed in the cycle after the walker's request is taken, while the
        walker settles, and its pending bit is set from the next cycle, when
-       the walker's egress step first asks the flow query.
+       the walker's egress step first asks the flow query. The flow query is
+       answered in its own cycle, because it is not on the pass choice.
    * - Room in the result queue
      - No longer a hold. A push into a full ring would need a 129th pending
        slot.
@@ -879,7 +925,8 @@ below, one flow at a time, taking the lowest-numbered draining flow first.
        it is in the result queue when the egress step starts.
    * - Egress
      - Waits until the flow query shows no pending result send and no queued
-       or streaming re-send of the flow.
+       or streaming re-send of the flow. The slot table decodes the range for
+       the release meanwhile.
    * - Release
      - Frees the slots of the range and sets the flow idle. The release
        waits while a setup or teardown op is in its check cycle.
@@ -944,19 +991,19 @@ Budgets
        with two-worker groups can queue about 68 at most (see `Fix and queue
        depth`_).
    * - Latency, unloaded
-     - 37 cycles from ``tlast`` to the first result beat, the sum of the fixed
+     - 38 cycles from ``tlast`` to the first result beat, or 37 when the
+       egress has already answered the slot's query, the sum of the fixed
        stages listed in `The lane head and the pass`_ (requirement 80). An
        estimate made before the RTL gave 31 to 35 cycles.
    * - Latency, both lanes saturated
-     - At most 54 cycles in the ``latency`` test and at most 66 in the mixed
+     - At most 54 cycles in the ``latency`` test and at most 67 in the mixed
        ``lockstep`` rows (requirement 128), measured by ``make test``. With
        every flow at two workers the port is loaded to 8/9 and results wait
        in the result queue. While the workers run in lockstep they wait at
-       most 101 cycles in ``make test`` and 117 in the Verilator runs of the
-       verification plan. The last results of a run, which the lagging
-       workers complete back to back, wait up to 148 and 193 cycles. An
-       estimate made before the RTL gave 45 to 76 cycles for use case 1
-       traffic.
+       most 113 cycles in ``make test`` and 112 in the same rows run in
+       Verilator. The last results of a run, which the lagging workers
+       complete back to back, wait up to 128 and 182 cycles. An estimate made
+       before the RTL gave 45 to 76 cycles for use case 1 traffic.
    * - fp32 add, TwoSum
      - Three and four pipeline stages.
 
@@ -966,5 +1013,5 @@ grows and the latency of the later results passes 128 cycles, which no single
 egress of this width can avoid. The top-level tests measure the latency of each
 result, in this burst as well as with use case 1 traffic. In ``make test`` the
 ``burst`` test (eight flows of two workers with W = 16, rank 0 first) takes its
-128 results without lowering ``tready`` and measures at most 486 cycles, and
+128 results without lowering ``tready`` and measures at most 487 cycles, and
 the ``latency`` test measures at most 54 cycles with both lanes saturated.
