@@ -61,6 +61,20 @@ else ifeq ($(DESIGN_NAME),ina_egress)
 else ifeq ($(DESIGN_NAME),ina_datapath)
   export VERILOG_TOP_PARAMS = ELEMENT_LANES 2
   DIE_EDGE = 200
+  # The macros stand in columns with their pins facing channels of cells, and
+  # rows stop 4 um short of them. The cells are spread thinner than elsewhere
+  # and kept a site apart, to give the router room on M2, where most of the
+  # egress's violations were. Partial placement blockages are not used here,
+  # because detailed placement refuses the tap cells under them.
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/datapath_macros.tcl
+  export MACRO_ROWS_HALO_X = 4
+  export MACRO_ROWS_HALO_Y = 4
+  export PLACE_DENSITY = 0.50
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+  # Over 500 result pins gather on one edge, so they are spread twice as far
+  # apart as elsewhere.
+  export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks -corner_avoidance 1
 else ifeq ($(DESIGN_NAME),ina_commit)
   export VERILOG_TOP_PARAMS = NUM_FLOWS 16 NUM_SLOTS 32
   DIE_EDGE = 100
