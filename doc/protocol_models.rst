@@ -18,15 +18,15 @@ a machine shared with other jobs.
    * - ``retransmit.m``
      - three workers, window 2, lossy and duplicating links both ways
      - 98,113
-     - 10 s
+     - 8 s
    * - ``commit_pipeline.m``
      - one flow, two workers, window 2, slot reuse
-     - 1,272,877
-     - 76 s
+     - 1,339,243
+     - 83 s
    * - ``commit_pipeline.m``, three workers
      - three workers, two sequences, no slot reuse
-     - 1,032,182
-     - 230 s
+     - 1,109,558
+     - 142 s
 
 What they check
 ---------------
@@ -41,9 +41,10 @@ contributions of its generation, and that the workers can always finish.
 The pipeline model steps the design cycle by cycle: both lanes with their
 buffer entries, the serialized commit with lane 0 first in a tie and its one
 forward, the slot table, the scheduler with its eligibility, merge and hold
-rules, a pass of four cycles with the six-cycle fold gap, the result and
-re-send queues and an egress whose ready is free. It checks ownership, data,
-order, and that waiting work can always move on. Rumur's own liveness check
+rules, the egress's busy answer one cycle after the query, a pass of four
+cycles with the six-cycle fold gap, the result and re-send queues and an
+egress whose ready is free. It checks ownership, data, order, and that waiting
+work can always move on. Rumur's own liveness check
 did not finish within five minutes, so progress is checked as an invariant: a
 contribution or send that waits always has a commit, a pass or a send that can
 still happen.

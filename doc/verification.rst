@@ -307,12 +307,11 @@ packet on the port at that moment.
 Results
 ~~~~~~~
 
-The simulator's figures come from ``make test``, except those of the nine rows
-with ``+windows`` or ``+pick``, which were measured with ``dv/run_tests.sh``,
-the script behind ``make test``, on those rows alone. The Verilator figures
-were measured with ``dv/run_tests.sh`` in ``SIM_MODE=verilator`` on the first
-eleven rows alone, and the nine newer rows have not been run in Verilator.
-Each run had one core of a shared machine. Latency is in cycles.
+The simulator's figures come from ``make test``. The Verilator figures come
+from the whole list run in Verilator by ``dv/run_tests.sh`` with
+``SIM_MODE=verilator``, which is how ``make coverage`` runs it, but without the
+coverage build. Both runs ran two tests at a time, each on one core of a
+shared machine, so the wall times vary with its load. Latency is in cycles.
 
 In the simulator:
 
@@ -333,162 +332,162 @@ In the simulator:
      - 20,482
      - 2,277
      - 0 and 0
-     - 37, 39.5, 66
-     - 52 and 66
+     - 37, 40.0, 67
+     - 53 and 67
      - 0 and 0
-     - 19 s, pass
+     - 27 s, pass
    * - ``lockstep_two``
      - 4,667
      - 421
      - 0 and 0
-     - 37, 39.3, 48
-     - 45 and 48
+     - 37, 39.8, 48
+     - 46 and 48
      - 0 and 0
-     - 12 s, pass
+     - 11 s, pass
    * - ``lockstep_pairs``
-     - 20,022
-     - 10,011
+     - 20,018
+     - 10,009
      - 0 and 0
-     - 37, 47.7, 115
-     - 95 and 115
+     - 37, 48.3, 102
+     - 91 and 102
      - 0 and 0
-     - 18 s, pass
+     - 29 s, pass
    * - ``lockstep_pairs_2``
      - 20,024
      - 10,012
      - 0 and 0
-     - 37, 48.2, 130
-     - 101 and 130
-     - 0 and 1
-     - 17 s, fail
-   * - ``lockstep_pairs_3``
-     - 20,024
-     - 10,012
+     - 37, 49.0, 128
+     - 113 and 128
      - 0 and 0
-     - 37, 49.8, 148
-     - 93 and 148
-     - 0 and 5
-     - 19 s, fail
+     - 26 s, pass
+   * - ``lockstep_pairs_3``
+     - 20,022
+     - 10,011
+     - 0 and 0
+     - 37, 50.7, 124
+     - 108 and 124
+     - 0 and 0
+     - 34 s, pass
    * - ``lockstep_wide``
      - 20,736
      - 324
      - 0 and 0
-     - 37, 39.3, 51
-     - 48 and 51
+     - 37, 39.8, 52
+     - 48 and 52
      - 0 and 0
-     - 19 s, pass
+     - 32 s, pass
    * - ``lockstep_wide_2``
      - 20,992
      - 328
      - 0 and 0
-     - 37, 39.2, 48
-     - 45 and 48
+     - 37, 39.7, 48
+     - 46 and 48
      - 0 and 0
-     - 21 s, pass
+     - 29 s, pass
    * - ``lockstep_wide_3``
      - 21,248
      - 332
      - 0 and 0
-     - 37, 39.1, 49
-     - 45 and 49
+     - 37, 39.6, 49
+     - 46 and 49
      - 0 and 0
-     - 20 s, pass
+     - 25 s, pass
    * - ``lockstep_ladder``
-     - 20,361
-     - 3,258
+     - 20,418
+     - 3,259
      - 0 and 0
-     - 37, 39.8, 52
-     - 52 and 45
+     - 37, 40.3, 53
+     - 53 and 48
      - 0 and 0
-     - 16 s, pass
+     - 17 s, pass
    * - ``lockstep_ladder_2``
-     - 20,320
-     - 3,354
+     - 20,324
+     - 3,355
      - 0 and 0
-     - 37, 39.9, 55
+     - 37, 40.4, 55
      - 55 and 48
      - 0 and 0
-     - 15 s, pass
-   * - ``lockstep_ladder_3``
-     - 20,265
-     - 3,348
-     - 0 and 0
-     - 37, 39.9, 62
-     - 62 and 56
-     - 0 and 0
-     - 18 s, pass
-   * - ``lockstep_large``
-     - 21,409
-     - 2,004
-     - 0 and 0
-     - 37, 39.6, 67
-     - 48 and 67
-     - 0 and 0
      - 19 s, pass
-   * - ``lockstep_large_2``
-     - 21,462
-     - 2,727
+   * - ``lockstep_ladder_3``
+     - 20,228
+     - 3,344
      - 0 and 0
-     - 37, 39.7, 72
-     - 55 and 72
+     - 37, 40.3, 62
+     - 62 and 52
+     - 0 and 0
+     - 14 s, pass
+   * - ``lockstep_large``
+     - 21,496
+     - 2,008
+     - 0 and 0
+     - 37, 40.0, 55
+     - 48 and 55
+     - 0 and 0
+     - 17 s, pass
+   * - ``lockstep_large_2``
+     - 21,567
+     - 2,735
+     - 0 and 0
+     - 37, 40.0, 49
+     - 49 and 48
      - 0 and 0
      - 21 s, pass
    * - ``lockstep_large_3``
      - 21,673
      - 2,275
      - 0 and 0
-     - 37, 39.6, 86
-     - 54 and 86
+     - 37, 40.1, 87
+     - 54 and 87
      - 0 and 0
      - 21 s, pass
    * - ``lockstep_workers``
      - 20,485
      - 1,175
      - 0 and 0
-     - 37, 39.2, 61
-     - 48 and 61
+     - 37, 39.8, 62
+     - 48 and 62
      - 0 and 0
-     - 20 s, pass
+     - 15 s, pass
    * - ``lockstep_workers_2``
      - 20,508
      - 867
      - 0 and 0
-     - 37, 39.6, 75
-     - 45 and 75
+     - 37, 40.1, 75
+     - 46 and 75
      - 0 and 0
-     - 22 s, pass
+     - 21 s, pass
    * - ``lockstep_workers_3``
      - 20,397
      - 898
      - 0 and 0
-     - 37, 39.2, 52
+     - 38, 39.7, 52
      - 48 and 52
      - 0 and 0
-     - 20 s, pass
+     - 18 s, pass
    * - ``lockstep_ladder_large``
      - 20,206
      - 1,041
      - 0 and 0
-     - 37, 40.6, 131
-     - 59 and 131
+     - 37, 41.1, 132
+     - 60 and 132
      - 0 and 1
-     - 18 s, fail
+     - 12 s, fail
    * - ``lockstep_ladder_large_2``
      - 21,167
      - 1,090
      - 0 and 0
-     - 37, 39.3, 59
-     - 48 and 59
+     - 37, 39.8, 60
+     - 48 and 60
      - 0 and 0
-     - 18 s, pass
+     - 12 s, pass
    * - ``lockstep_ladder_large_3``
      - 21,636
      - 846
      - 0 and 0
-     - 37, 39.4, 87
-     - 45 and 87
+     - 37, 40.0, 88
+     - 46 and 88
      - 0 and 0
-     - 21 s, pass
+     - 17 s, pass
 
 In Verilator:
 
@@ -509,103 +508,174 @@ In Verilator:
      - 20,671
      - 1,889
      - 0 and 0
-     - 37, 39.4, 52
-     - 52 and 52
+     - 37, 39.9, 53
+     - 53 and 53
      - 0 and 0
-     - 29 s, pass
+     - 26 s, pass
    * - ``lockstep_two``
      - 5,212
      - 452
      - 0 and 0
-     - 37, 39.4, 48
-     - 48 and 45
+     - 37, 39.9, 48
+     - 48 and 46
      - 0 and 0
      - 7 s, pass
    * - ``lockstep_pairs``
-     - 20,036
-     - 10,018
+     - 20,030
+     - 10,015
      - 0 and 0
-     - 37, 48.6, 180
-     - 103 and 180
-     - 0 and 15
-     - 25 s, fail
+     - 37, 49.4, 157
+     - 98 and 157
+     - 0 and 8
+     - 28 s, fail
    * - ``lockstep_pairs_2``
-     - 20,020
-     - 10,010
+     - 20,010
+     - 10,005
      - 0 and 0
-     - 37, 47.9, 118
-     - 93 and 118
+     - 37, 49.0, 95
+     - 93 and 95
      - 0 and 0
-     - 29 s, pass
+     - 39 s, pass
    * - ``lockstep_pairs_3``
      - 20,038
      - 10,019
      - 0 and 0
-     - 37, 50.8, 193
-     - 117 and 193
-     - 0 and 19
-     - 31 s, fail
+     - 37, 51.1, 182
+     - 112 and 182
+     - 0 and 15
+     - 159 s, fail
    * - ``lockstep_wide``
      - 21,440
      - 335
      - 0 and 0
-     - 37, 39.1, 48
-     - 45 and 48
+     - 37, 39.6, 48
+     - 46 and 48
      - 0 and 0
-     - 30 s, pass
+     - 163 s, pass
    * - ``lockstep_wide_2``
      - 20,992
      - 328
      - 0 and 0
-     - 37, 39.2, 48
-     - 45 and 48
+     - 37, 39.7, 48
+     - 46 and 48
      - 0 and 0
-     - 27 s, pass
+     - 95 s, pass
    * - ``lockstep_wide_3``
      - 21,504
      - 336
      - 0 and 0
-     - 37, 39.3, 45
-     - 45 and 45
+     - 37, 39.8, 46
+     - 46 and 46
      - 0 and 0
-     - 29 s, pass
+     - 79 s, pass
    * - ``lockstep_ladder``
      - 20,403
      - 3,280
      - 0 and 0
-     - 37, 39.8, 55
-     - 55 and 45
+     - 37, 40.2, 55
+     - 55 and 46
+     - 0 and 0
+     - 21 s, pass
+   * - ``lockstep_ladder_2``
+     - 20,296
+     - 3,204
+     - 0 and 0
+     - 37, 40.3, 60
+     - 54 and 60
+     - 0 and 0
+     - 20 s, pass
+   * - ``lockstep_ladder_3``
+     - 20,186
+     - 3,304
+     - 0 and 0
+     - 37, 40.3, 55
+     - 55 and 43
+     - 0 and 0
+     - 20 s, pass
+   * - ``lockstep_large``
+     - 20,633
+     - 1,979
+     - 0 and 0
+     - 37, 40.1, 53
+     - 53 and 53
+     - 0 and 0
+     - 20 s, pass
+   * - ``lockstep_large_2``
+     - 20,908
+     - 2,114
+     - 0 and 0
+     - 37, 39.9, 53
+     - 48 and 53
+     - 0 and 0
+     - 26 s, pass
+   * - ``lockstep_large_3``
+     - 20,954
+     - 2,254
+     - 0 and 0
+     - 37, 40.1, 53
+     - 53 and 53
      - 0 and 0
      - 28 s, pass
-   * - ``lockstep_ladder_2``
-     - 20,342
-     - 3,205
+   * - ``lockstep_workers``
+     - 20,414
+     - 767
      - 0 and 0
-     - 37, 39.9, 55
-     - 55 and 51
+     - 37, 40.2, 91
+     - 48 and 91
+     - 0 and 0
+     - 36 s, pass
+   * - ``lockstep_workers_2``
+     - 20,428
+     - 716
+     - 0 and 0
+     - 38, 39.9, 75
+     - 46 and 75
+     - 0 and 0
+     - 32 s, pass
+   * - ``lockstep_workers_3``
+     - 20,373
+     - 836
+     - 0 and 0
+     - 37, 39.7, 52
+     - 46 and 52
      - 0 and 0
      - 29 s, pass
-   * - ``lockstep_ladder_3``
-     - 20,169
-     - 3,318
+   * - ``lockstep_ladder_large``
+     - 20,608
+     - 953
      - 0 and 0
-     - 37, 39.8, 55
-     - 55 and 55
+     - 37, 39.8, 59
+     - 46 and 59
      - 0 and 0
-     - 27 s, pass
+     - 29 s, pass
+   * - ``lockstep_ladder_large_2``
+     - 21,123
+     - 999
+     - 0 and 0
+     - 37, 39.8, 51
+     - 46 and 51
+     - 0 and 0
+     - 26 s, pass
+   * - ``lockstep_ladder_large_3``
+     - 22,330
+     - 879
+     - 0 and 0
+     - 38, 39.7, 53
+     - 46 and 53
+     - 0 and 0
+     - 26 s, pass
 
 No row lowers lane ``tready`` in either simulator, and every result matches
 the model bit for bit. Every result whose completing contribution ended
-before the budget was reached left within 128 cycles, at most 117 cycles
+before the budget was reached left within 128 cycles, at most 113 cycles
 after its ``tlast``. The rows that fail, fail on latency alone, in the tail
-after the budget: ``lockstep_pairs_2``, ``lockstep_pairs_3`` and
-``lockstep_ladder_large`` in the simulator, and ``lockstep_pairs`` and
-``lockstep_pairs_3`` in Verilator, whose random stream gives other traffic.
-There the results of the last slots queue behind each other at the result
-port, up to 193 cycles. In ``lockstep_ladder_large`` they are the last
-sequences of an eight-worker flow with a window of 64, and one result leaves
-131 cycles after its ``tlast``. The three ``pairs`` rows and
-``lockstep_ladder_large`` are listed as known failures.
+after the budget: ``lockstep_ladder_large`` in the simulator, and
+``lockstep_pairs`` and ``lockstep_pairs_3`` in Verilator, whose random stream
+gives other traffic. There the results of the last slots queue behind each
+other at the result port, up to 182 cycles. In ``lockstep_ladder_large`` they
+are the last sequences of an eight-worker flow with a window of 64, and one
+result leaves 132 cycles after its ``tlast``. These three rows are listed as
+known failures.
 
 Cover points
 ------------

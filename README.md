@@ -122,21 +122,22 @@ models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release, in fresh clones
-with an empty `HOME`. `make pnr` and `make model` ran on a clone whose RTL
-differs from the release only in comments, whitespace and one fp32 function
-that both fp32 cores now share, which synthesizes to byte-identical netlists,
-and the protocol models have not changed since. Simulation figures come from
-`make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
-of `dv/tests/top.list`, and the same rows run again in Verilator in
-`make coverage`. Latency counts from the `tlast` handshake of the completing
-contribution to the first result beat, with the result port always ready.
+Every figure below was measured on the RTL of this release, the simulation
+and protocol-model figures in a working copy and the others in fresh clones
+with an empty `HOME`. `make pnr` ran on a clone whose RTL differs from the
+release only in comments, whitespace and one fp32 function that both fp32
+cores now share, which synthesizes to byte-identical netlists. Simulation
+figures come from `make test` in the simulator at 400 MHz (2.5 ns cycles),
+from the named rows of `dv/tests/top.list`, and the same rows run again in
+Verilator in `make coverage`. Latency counts from the `tlast` handshake of
+the completing contribution to the first result beat, with the result port
+always ready.
 
 | Requirement | Limit | Measured | Target |
 |---|---|---|---|
 | Lockstep allreduce at line rate, both lanes at 100%, 20,000 contributions | no lane `tready` deassertion, every result bit-exact | no deassertion and every result bit-exact in all 20 lockstep rows | `make test` |
-| Latency, unloaded | 80 cycles | 37 cycles for every result (`latency`) | `make test` |
-| Latency, both lanes saturated | 128 cycles | at most 54 cycles over 528 results of use case 1 traffic (`latency`), and at most 87 in the lockstep rows other than those in the known issues | `make test` |
+| Latency, unloaded | 80 cycles | 37 or 38 cycles for each of 40 results (`latency`) | `make test` |
+| Latency, both lanes saturated | 128 cycles | at most 54 cycles over 528 results of use case 1 traffic (`latency`), and at most 128 in the lockstep rows other than those in the known issues | `make test` |
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
 | Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 189 ps to spare before placement, and after layout at both corners in every unit that finished (see `syn/README.rst`) | `make synth`, `make pnr` |
@@ -151,12 +152,12 @@ The lockstep rows by traffic:
 
 | Traffic | Latency | Rows |
 |---|---|---|
-| Eight flows with groups of 2 to 64 | at most 66 cycles | `lockstep` |
+| Eight flows with groups of 2 to 64 | at most 67 cycles | `lockstep` |
 | Group sizes 2, 3, 4, 8, 16, 32, 48 and 64, three seeds | at most 62 cycles | `lockstep_ladder*` |
-| Every flow at 64 workers, three seeds | at most 51 cycles | `lockstep_wide*` |
-| Windows of 64 and 32 among windows of 2 to 16, by flow and by worker, three seeds each | at most 87 cycles, and 131 for one result of `lockstep_ladder_large` in the simulator as the run winds down | `lockstep_large*`, `lockstep_workers*`, `lockstep_ladder_large*` |
-| Every flow at two workers, the result port loaded to 8/9, three seeds | at most 117 cycles while the workers run in lockstep, up to 193 as the run winds down | `lockstep_pairs*` |
-| Both lanes completing two-worker slots back to back | at most 486 cycles | `burst` |
+| Every flow at 64 workers, three seeds | at most 52 cycles | `lockstep_wide*` |
+| Windows of 64 and 32 among windows of 2 to 16, by flow and by worker, three seeds each | at most 91 cycles, and 132 for one result of `lockstep_ladder_large` in the simulator as the run winds down | `lockstep_large*`, `lockstep_workers*`, `lockstep_ladder_large*` |
+| Every flow at two workers, the result port loaded to 8/9, three seeds | at most 113 cycles while the workers run in lockstep, up to 182 as the run winds down | `lockstep_pairs*` |
+| Both lanes completing two-worker slots back to back | at most 487 cycles | `burst` |
 
 `make synth` synthesizes the full design for ASAP7 at the slow corner:
 645,203 cells, 119,274 registers and 290 `fakeregfile_128x64` macros,
@@ -184,20 +185,21 @@ protocol models.
 
 - Two-worker lockstep latency: with every flow at two workers, the port is
   loaded to 8/9, and as the run winds down the lagging workers complete their
-  last slots back to back. `lockstep_pairs_2` and `lockstep_pairs_3` measure
-  130 and 148 cycles in the simulator, and `lockstep_pairs` and
-  `lockstep_pairs_3` 180 and 193 cycles in Verilator, for a few of those
-  results (128). Lane `tready` stays high. The rows are listed in
+  last slots back to back. `lockstep_pairs` and `lockstep_pairs_3` measure
+  157 and 182 cycles in Verilator for a few of those results (128). In the
+  simulator the three rows stay within the limit, at 102, 128 and 124 cycles.
+  Lane `tready` stays high. The rows are listed in
   `dv/tests/known_failing.list`.
 - Large-window lockstep latency: with a window of 64, a worker that trails by
   36 sequences completes them back to back on both lanes as the run winds
-  down, and `lockstep_ladder_large` measures 131 cycles for one result (128)
-  in the simulator. Lane `tready` stays high. The row is listed in
+  down, and `lockstep_ladder_large` measures 132 cycles for one result (128)
+  in the simulator. In Verilator the row stays within the limit, at 59
+  cycles. Lane `tready` stays high. The row is listed in
   `dv/tests/known_failing.list`.
 - Burst latency: when both lanes complete slots back to back, results are
   made at up to twice the rate of the one 256-bit result port. The result
   queue takes the whole burst, so the lanes never stall, and the last results
-  of `burst` wait up to 486 cycles (128). No single result port of this width
+  of `burst` wait up to 487 cycles (128). No single result port of this width
   can send them faster.
 - Layout of the datapath: it met setup and hold after global routing (24 ps
   of worst setup slack at the slow corner), but its detailed routing was
@@ -209,19 +211,14 @@ protocol models.
   `make pnr` on the egress with that mend has not been made. `syn/README.rst`
   gives every run.
 - Paths between units: each unit is laid out alone, with 40% of the period
-  for the logic outside each port. The pass choice runs from the ingress head
-  registers through the scheduler and the egress busy lookup back to the
-  ingress pop, so it crosses three units and their budgets add up to more than
-  one period. Only `make synth` times it whole, with ideal clocks and no
-  wires, where it is the worst path with 189 ps to spare. The full-size slot
-  read of the commit unit and the datapath's read address to all of its
-  macros are also timed only there, because their layouts are at reduced
-  sizes.
-- Style left in the RTL: three registers load every cycle without an enable
-  (the send queue's input stage, the slot table's range registers and the
-  scheduler's recent-slot history), some port names of the commit and egress
-  sub-units do not follow the source_destination_meaning pattern, and a few
-  widths are literals. None changes behaviour.
+  for the logic outside each port. The full-size slot read of the commit unit
+  and the datapath's read address to all of its macros are timed only in
+  `make synth`, with ideal clocks and no wires, because their layouts are at
+  reduced sizes.
+- Style left in the RTL: the re-send queue works out its next occupancy
+  beside its shift queue instead of taking it from there, because a new
+  output of the shared shift queue would have to be connected in every other
+  unit that uses it. It does not change behaviour.
 - The mutant rows m17 to m30 were drawn with a seed that was not recorded, so
   their draw cannot be repeated. The rows themselves are in the table.
 - A flow number set up again with its old start sequence can take a delayed
