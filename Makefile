@@ -43,8 +43,10 @@ model:
 formal:
 	formal/sby/run_proofs.sh $(BUILD)/formal
 
+# The transport's rows run unit by unit, once a unit's own tests pass
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh
+	BUILD=$(BUILD) dv/mutants/run.sh -b rdma -U dv/mutants/rdma_units.txt
 
 synth:
 	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/ina_top.sdc $(BUILD)/synth

@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
 # Appends newly drawn one-line mutants to the mutant table
-# Usage: dv/mutants/draw.sh [-s SEED] [-n COUNT] [-t TABLE]
+# Usage: dv/mutants/draw.sh [-b engine|rdma] [-s SEED] [-n COUNT] [-t TABLE]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+block=engine
 seed=1
 count=30
-table=dv/mutants/mutants.tsv
-while getopts "s:n:t:" option; do
+table=""
+while getopts "b:s:n:t:" option; do
   case $option in
+    b) block=$OPTARG ;;
     s) seed=$OPTARG ;;
     n) count=$OPTARG ;;
     t) table=$OPTARG ;;
@@ -19,6 +21,7 @@ done
 # Unit files, their class and a first guess at the test that kills a fault
 # there. Each row's test is set by hand before the table is committed.
 units="ingress commit sched datapath egress ctrl fp common"
+file_list=rtl/ina.f
 file_class() {
   case $1 in
     */ina_result_store.sv | */ina_ram_1r1w.sv | rtl/datapath/* | rtl/fp/*) echo datapath ;;
@@ -39,6 +42,53 @@ file_test() {
 unit_files() {
   find "rtl/$1" -name 'ina_*.sv' ! -name '*_chk.sv' ! -name 'ina_pkg.sv' | sort
 }
+
+# The transport in place of the engine. Its datapath files are those that move
+# payload and headers.
+case $block in
+  engine)
+    table=${table:-dv/mutants/mutants.tsv}
+    ;;
+  rdma)
+    table=${table:-dv/mutants/rdma_mutants.tsv}
+    units="rx place responder requester timers tx ctrl common"
+    file_list=rtl/rdma.f
+    file_class() {
+      case $1 in
+        */ina_rdma_fetch.sv | */ina_rdma_tx_egress.sv | */ina_rdma_place.sv | */ina_rdma_rx.sv) echo datapath ;;
+        *) echo control ;;
+      esac
+    }
+    file_test() {
+      case $1 in
+        */ina_rdma_ctrl*.sv) echo rdma_registers ;;
+        */ina_counter_bank.sv | */ina_rdma_rx.sv) echo rdma_malformed_frames ;;
+        */ina_rdma_place.sv) echo rdma_region_violation ;;
+        */ina_rdma_timers.sv) echo rdma_retry_exhausted ;;
+        */ina_rdma_req_*.sv) echo rdma_sack_holes ;;
+        *) echo traffic ;;
+      esac
+    }
+    rdma_files() {
+      for pattern in "$@"; do
+        find rtl/rdma -name "$pattern" ! -name '*_chk.sv' ! -name '*_pkg.sv'
+      done | sort
+    }
+    unit_files() {
+      case $1 in
+        responder) rdma_files 'ina_rdma_responder*.sv' 'ina_rdma_resp_*.sv' ;;
+        requester) rdma_files 'ina_rdma_requester*.sv' 'ina_rdma_req_*.sv' ;;
+        tx) rdma_files 'ina_rdma_tx*.sv' 'ina_rdma_fetch.sv' ;;
+        common) echo rtl/common/ina_counter_bank.sv ;;
+        *) rdma_files "ina_rdma_$1*.sv" ;;
+      esac
+    }
+    ;;
+  *)
+    echo "unknown block $block (engine or rdma)" >&2
+    exit 2
+    ;;
+esac
 
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -191,6 +241,7 @@ candidates() {
 : >"$work/pool"
 for unit in $units; do
   for file in $(unit_files "$unit"); do
+    grep -qx "$file" "$file_list" || echo "warning: $file is not in $file_list, so its rows will not build" >&2
     class=$(file_class "$file")
     candidates "$file" >"$work/lines"
     cut -f2 "$work/lines" | perl -e "$operators" list >"$work/fits"
@@ -262,6 +313,7 @@ awk -F'\t' -v count="$count" -v units="$units" '
   }' "$work/held" "$work/free" >"$work/quota"
 
 # Draw the lines, then one operator for each
+: >"$work/rows"
 step=0
 id=$last_id
 while IFS=$'\t' read -r unit class rows; do
@@ -274,8 +326,16 @@ while IFS=$'\t' read -r unit class rows; do
     new=$(perl -e "$operators" apply "$operator" <<<"$text")
     id=$((id + 1))
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tnot run\n' "$id" "$unit" "$class" "$file" "$line" \
-      "$text" "$new" "$(file_test "$file")" >>"$table"
+      "$text" "$new" "$(file_test "$file")" >>"$work/rows"
   done <"$work/drawn"
 done <"$work/quota"
+
+# Each draw notes its seed above its rows, so that it can be repeated
+if [ "$id" -gt "$last_id" ]; then
+  {
+    printf '# Rows m%02d to m%02d: draw.sh -b %s -s %s -n %s\n' "$((last_id + 1))" "$id" "$block" "$seed" "$count"
+    cat "$work/rows"
+  } >>"$table"
+fi
 
 echo "drew $((id - last_id)) rows into $table (seed $seed)"

@@ -1,23 +1,56 @@
 #!/usr/bin/env bash
 # Runs each mutant of the table against its test in a copy of rtl/ and dv/
-# Usage: dv/mutants/run.sh [-u] [-j JOBS] [-t SECONDS] [ID ...]
-# (-u writes the results into the table, -t limits one simulation)
+# Usage: dv/mutants/run.sh [-b engine|rdma] [-f TABLE] [-U UNITS] [-u] [-j JOBS] [-t SECONDS] [ID ...]
+# (-u writes the results into the table, -t limits one simulation, -U keeps the
+# rows of the units that the file UNITS lists)
 set -u
 self=$(realpath "$0")
 cd "$(dirname "$self")/../.."
 
-table=dv/mutants/mutants.tsv
-followup=dv/mutants/followup.tsv
-build=$(realpath -m "${BUILD:-build}/mutants")
+block=engine
+table=""
+unit_file=""
 jobs=4
 limit=60
 update=0
+
+# Design, test lists and testbenches of each block. A test list is given with
+# the testbench files and top that run its tests.
+block_setup() {
+  case $block in
+    engine)
+      table=${table:-dv/mutants/mutants.tsv}
+      followup=dv/mutants/followup.tsv
+      build=$(realpath -m "${BUILD:-build}/mutants")
+      design_top=ina_top
+      design_files="rtl/ina.f rtl/ina_sim.f"
+      test_lists="dv/tests/top.list|-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c|tb"
+      ;;
+    rdma)
+      table=${table:-dv/mutants/rdma_mutants.tsv}
+      followup=dv/mutants/rdma_followup.tsv
+      build=$(realpath -m "${BUILD:-build}/mutants_rdma")
+      design_top=ina_rdma_top
+      design_files="rtl/rdma.f rtl/rdma_sim.f"
+      test_lists="dv/rdma/tests/top.list|-f dv/rdma/tb/ina_rdma_tb.f|tb
+dv/rdma/tests/peer.list|-f dv/rdma/tb/ina_rdma_tb_peer.f|tb_peer"
+      ;;
+    *)
+      echo "unknown block $block (engine or rdma)"
+      echo "0 passed, 1 failed"
+      exit 1
+      ;;
+  esac
+}
 
 # Worker: one mutant or one baseline test
 if [ "${1:-}" = --one ]; then
   kind=$2
   name=$3
   limit=$4
+  block=$5
+  table=$6
+  block_setup
   : "${SIM_CMD:?}" "${SIM_TOP:?}" "${SIM_SEED:?}"
 
   # Copy of the design and testbench
@@ -31,19 +64,39 @@ if [ "${1:-}" = --one ]; then
   # A non-zero exit or a failed summary line is a fail, which covers the
   # testbench watchdog. A time-out kills nothing.
   run_test() {
-    local dir=$1 test=$2 log=$3 args seed rc summary
-    if [ "$test" = fp32 ]; then
+    local dir=$1 test=$2 log=$3 args seed rc summary list files top found init options
+    if [ "$block" = engine ] && [ "$test" = fp32 ]; then
       args="-f dv/unit/fp32/tb_fp32.f dv/model/ina_fp32_dpi.c $SIM_TOP tb_fp32 $SIM_SEED 1 +seed=1"
     else
-      args=$(awk -v name="$test" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' \
-        dv/tests/top.list) || {
+      # The first list that names the test gives its testbench
+      found=0
+      while IFS='|' read -r list files top; do
+        if args=$(awk -v name="$test" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' \
+          "$list"); then
+          found=1
+          break
+        fi
+      done <<<"$test_lists"
+      [ $found -eq 1 ] || {
         echo "unknown test $test" >"$log"
         echo unknown-test
         return
       }
       args=${args//@BUILD@/.}
       seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
-      args="-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c $SIM_TOP tb $SIM_SEED ${seed:-1} $args"
+
+      # Random initial state of the design, filled in as the test runner does
+      if [[ $args == *@RANDOM_INIT@* ]]; then
+        [ -n "${SIM_RANDOM_INIT:-}" ] || {
+          echo "no option for a random initial state (SIM_RANDOM_INIT)" >"$log"
+          echo unknown-test
+          return
+        }
+        options=${SIM_RANDOM_INIT//@SEED@/${seed:-1}}
+        init=${options//@MODULE@/$design_top}
+        args=${args//@RANDOM_INIT@/$init}
+      fi
+      args="$files $SIM_TOP $top $SIM_SEED ${seed:-1} $args"
     fi
     # A livelocked design can print without end, so only the tail of its log is kept
     # shellcheck disable=SC2086
@@ -99,15 +152,25 @@ if [ "${1:-}" = --one ]; then
     'NR == target { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) new; next } { print }' \
     "$dir/$file" >"$dir/mutated.sv"
   mv "$dir/mutated.sv" "$dir/$file"
-  # A mutant that does not elaborate kills nothing and leaves the table
-  if ! (cd "$dir" && slang --top ina_top -f rtl/ina.f -f rtl/ina_sim.f) >"$dir/build.log" 2>&1; then
+  # A mutant that does not elaborate kills nothing and leaves the table. A file
+  # outside the file lists would leave the design unchanged, and a design that
+  # fails alone says nothing of the mutant, so neither is a no-build.
+  lists=$(for list in $design_files; do printf -- '-f %s ' "$list"; done)
+  # shellcheck disable=SC2086
+  grep -qx "$file" $design_files || finish no-baseline "${note}$file is not in $design_files"
+  # shellcheck disable=SC2086
+  if ! (cd "$dir" && slang --top "$design_top" $lists) >"$dir/build.log" 2>&1; then
+    # shellcheck disable=SC2086
+    if ! (cd "$dir/gold" && slang --top "$design_top" $lists) >/dev/null 2>&1; then
+      finish no-baseline "${note}the design itself does not elaborate"
+    fi
     finish no-build "${note}does not elaborate"
   fi
 
   outcome=$(run_test "$dir" "$test" "$dir/test.log")
   case $outcome in
     fail) finish killed "${note}by $test" ;;
-    unknown-test) finish no-baseline "${note}unknown test $test" ;;
+    unknown-test) finish no-baseline "${note}$(head -1 "$dir/test.log")" ;;
   esac
   result=survived
   detail="${note}$test gave $outcome"
@@ -129,7 +192,10 @@ if [ "${1:-}" = --one ]; then
           fi
           ;;
         equivalent)
-          if [[ $argument == formal/sby/*.sby ]]; then
+          # The miter jobs plant their mutant from the engine's table
+          if [[ $argument == formal/sby/*.sby ]] && [ "$block" != engine ]; then
+            false
+          elif [[ $argument == formal/sby/*.sby ]]; then
             formal/sby/run_proofs.sh "$dir/proof" "$(basename "$argument" .sby)" \
               >"$dir/proof.log" 2>&1
           else
@@ -153,8 +219,11 @@ if [ "${1:-}" = --one ]; then
   finish "$result" "$detail"
 fi
 
-while getopts "uj:t:" option; do
+while getopts "b:f:U:uj:t:" option; do
   case $option in
+    b) block=$OPTARG ;;
+    f) table=$OPTARG ;;
+    U) unit_file=$OPTARG ;;
     u) update=1 ;;
     j) jobs=$OPTARG ;;
     t) limit=$OPTARG ;;
@@ -162,6 +231,29 @@ while getopts "uj:t:" option; do
   esac
 done
 shift $((OPTIND - 1))
+block_setup
+
+# Units whose own tests pass. Until the first one joins no row runs, and that
+# is not a failure.
+units=""
+if [ -n "$unit_file" ]; then
+  [ -f "$unit_file" ] || {
+    echo "no unit list $unit_file"
+    echo "0 passed, 1 failed"
+    exit 1
+  }
+  units=$(awk '{ sub(/#.*/, ""); for (i = 1; i <= NF; i++) printf "%s ", $i }' "$unit_file")
+  if [ -z "$units" ]; then
+    echo "mutants ($block): no unit listed in $unit_file yet, so no row runs"
+    exit 0
+  fi
+fi
+
+[ -f "$table" ] || {
+  echo "no mutant table $table"
+  echo "0 passed, 1 failed"
+  exit 1
+}
 
 if [ -z "${SIM_CMD:-}" ] || [ -z "${SIM_TOP:-}" ] || [ -z "${SIM_SEED:-}" ]; then
   echo "SIM_CMD, SIM_TOP and SIM_SEED are not set: run this through make mutants"
@@ -180,6 +272,19 @@ if [ $# -gt 0 ]; then
 else
   ids=$(awk -F'\t' '!/^#/ && $1 != "id" { print $1 }' "$table")
 fi
+if [ -n "$units" ]; then
+  for unit in $units; do
+    awk -F'\t' -v unit="$unit" '!/^#/ && $2 == unit { found = 1 } END { exit !found }' "$table" || {
+      echo "unit $unit of $unit_file has no row in $table"
+      echo "0 passed, 1 failed"
+      exit 1
+    }
+  done
+  ids=$(for id in $ids; do
+    awk -F'\t' -v id="$id" -v units=" $units" '$1 == id && index(units, " " $2 " ") { print $1 }' "$table"
+  done)
+  echo "mutants ($block): rows of ${units% }"
+fi
 tests=$(for id in $ids; do
   awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table"
   [ -f "$followup" ] && awk -F'\t' -v id="$id" '$1 == id && $2 == "test" { print $3 }' "$followup"
@@ -191,7 +296,7 @@ for id in $ids; do rm -f "$build/$id/result"; done
 {
   for test in $tests; do echo "base $test"; done
   for id in $ids; do echo "mutant $id"; done
-} | xargs -P "$jobs" -L 1 sh -c '"$0" --one "$1" "$2" "'"$limit"'"' "$self"
+} | xargs -P "$jobs" -L 1 sh -c '"$0" --one "$4" "$5" "$1" "$2" "$3"' "$self" "$limit" "$block" "$table"
 
 # A test that fails on the design itself kills nothing
 for test in $tests; do
