@@ -53,6 +53,7 @@ module ina_sched
   // Holds of completing and abort passes
   logic              [      NUM_LANES:0]                  query_recent;
   logic              [      NUM_LANES:0]                  query_answered;
+  logic              [      NUM_LANES:0]                  query_clear;
   logic              [      NUM_LANES:0]                  query_hold;
 
   // Merge of the two heads
@@ -61,6 +62,8 @@ module ina_sched
   logic                                                   merge_match;
   logic              [       LANE_W-1:0]                  merge_last_lane;
   logic                                                   merge_complete;
+  logic              [    NUM_LANES-1:0]                  lane_recent;
+  logic                                                   merge_hold;
 
   // Candidates and decision
   logic                                                   abort_go;
@@ -71,7 +74,6 @@ module ina_sched
   logic                                                   pick_merge;
   logic              [    NUM_LANES-1:0]                  pick_single;
   logic                                                   decide;
-  logic              [    NUM_LANES-1:0]                  lane_hold;
   logic              [       LANE_W-1:0]                  lead_lane;
   logic              [       SLOT_W-1:0]                  lead_slot;
   logic              [        SEQ_W-1:0]                  lead_seq;
@@ -131,8 +133,8 @@ module ina_sched
         end
       end
       query_answered[query] = (egress_sched_answer[query].query == sched_egress_query[query]);
-      query_hold[query] = query_recent[query] || egress_sched_answer[query].busy
-                          || !query_answered[query];
+      query_clear[query] = query_answered[query] && !egress_sched_answer[query].busy;
+      query_hold[query] = query_recent[query] || !query_clear[query];
     end
   end
 
@@ -145,12 +147,17 @@ module ina_sched
                        && (merge_lane0_older || merge_lane1_older);
   assign merge_last_lane = merge_lane0_older;
   assign merge_complete = ingress_sched_head[merge_last_lane].complete;
-  assign lane_hold = query_hold[NUM_LANES-1:0];
+
+  // Both heads of a merge ask for the same slot and seq, so either lane's
+  // answer will do. A completing head that has just arrived merges on the older
+  // head's answer, because waiting for its own would let the older head go alone.
+  assign lane_recent = query_recent[NUM_LANES-1:0];
+  assign merge_hold = lane_recent[merge_last_lane] || !(|query_clear[NUM_LANES-1:0]);
 
   // Candidates that can go now
   assign abort_go = commit_sched_abort_valid && !query_hold[ABORT_QUERY];
   assign merge_go = merge_match && !head_blocked_by_rest[0] && !head_blocked_by_rest[1]
-                    && !(merge_complete && lane_hold[merge_last_lane]);
+                    && !(merge_complete && merge_hold);
 
   always_comb begin
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin

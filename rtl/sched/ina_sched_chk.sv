@@ -29,6 +29,8 @@ module ina_sched_chk
   logic              [NUM_LANES-1:0]                  order_violation;
   logic              [  NUM_LANES:0]                  answer_busy;
   logic              [  NUM_LANES:0]                  answer_stale;
+  logic              [NUM_LANES-1:0]                  answered_own;
+  logic              [NUM_LANES-1:0]                  answered_partner;
   logic              [  NUM_LANES:0]                  held_pass_taken;
   logic              [  NUM_LANES:0]                  unanswered_pass_taken;
   logic              [GAP_DEPTH-1:0]                  pass_history_valid_q;
@@ -106,17 +108,22 @@ module ina_sched_chk
   end
 
   // Completing or abort pass decided while a send of another sequence reads
-  // the slot, or on an answer to an earlier query
+  // the slot, or on an answer to an earlier query. A merged pass can also be
+  // answered through the other lane, which asks for the same slot and seq.
   always_comb begin
     for (int unsigned query = 0; query <= NUM_LANES; query++) begin
       answer_busy[query]  = egress_sched_answer[query].busy;
       answer_stale[query] = (egress_sched_answer[query].query != sched_egress_query[query]);
     end
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      answered_own[lane] = !answer_stale[lane];
+      answered_partner[lane] = (&sched_ingress_pop)
+          && (egress_sched_answer[NUM_LANES-1-lane].query == sched_egress_query[lane]);
       held_pass_taken[lane] = sched_ingress_pop[lane] && ingress_sched_head[lane].complete
-                              && answer_busy[lane];
+          && ((answered_own[lane] && answer_busy[lane])
+              || (answered_partner[lane] && answer_busy[NUM_LANES-1-lane]));
       unanswered_pass_taken[lane] = sched_ingress_pop[lane] && ingress_sched_head[lane].complete
-                                    && answer_stale[lane];
+                                    && !answered_own[lane] && !answered_partner[lane];
     end
     held_pass_taken[NUM_LANES] = sched_commit_abort_ready && answer_busy[NUM_LANES];
     unanswered_pass_taken[NUM_LANES] = sched_commit_abort_ready && answer_stale[NUM_LANES];
