@@ -4,8 +4,10 @@ Protocol models
 Two Murphi models check the retransmission protocol and the commit pipeline
 that runs it. They were written from the architecture before the slot table
 RTL, at the smallest sizes at which requests collide, and ``make model`` runs
-them with rumur. Neither runs in CI. The times were taken by ``make model`` on
-a machine shared with other jobs.
+them with rumur. Neither runs in CI. The times were taken by
+``formal/murphi/run_models.sh``, the script behind ``make model``, on a
+machine shared with other jobs, with two threads for the commit pipeline rows
+and every core for the message model.
 
 .. list-table::
    :header-rows: 1
@@ -14,19 +16,19 @@ a machine shared with other jobs.
    * - Model
      - Configuration
      - States
-     - Time (8 cores)
+     - Time
    * - ``retransmit.m``
      - three workers, window 2, lossy and duplicating links both ways
      - 98,113
      - 8 s
    * - ``commit_pipeline.m``
      - one flow, two workers, window 2, slot reuse
-     - 1,339,243
-     - 83 s
+     - 2,696,161
+     - 144 s
    * - ``commit_pipeline.m``, three workers
      - three workers, two sequences, no slot reuse
-     - 1,109,558
-     - 142 s
+     - 2,348,364
+     - 271 s
 
 What they check
 ---------------
@@ -41,7 +43,9 @@ contributions of its generation, and that the workers can always finish.
 The pipeline model steps the design cycle by cycle: both lanes with their
 buffer entries, the serialized commit with lane 0 first in a tie and its one
 forward, the slot table, the scheduler with its eligibility, merge and hold
-rules, the egress's busy answer one cycle after the query, a pass of four
+rules, the egress's busy answer one cycle after the query, with the last
+query of an idle lane kept as the design keeps it and a merge taking the
+answer of either lane, a pass of four
 cycles with the six-cycle fold gap, the result and re-send queues and an
 egress whose ready is free. It checks ownership, data, order, and that waiting
 work can always move on. Rumur's own liveness check
@@ -99,8 +103,10 @@ What the models leave out
 Teardown and abort passes, bad frames, several flows, reset, counters and the
 element data are not modelled. A result is the set of its contributors. The
 pipeline model has two buffer entries a lane instead of four, a re-send queue
-of one entry, results of two beats and a three-cycle fold, which keeps it under five
-minutes. The three-worker run drops slot reuse and duplicates, and has a
+of one entry, results of one beat and a three-cycle fold, which keeps it
+under five minutes, so a port stall between the beats of one send is not
+modelled. The one-cycle delay of the result descriptor and the abort's busy
+answer are argued by hand in the design description. The three-worker run drops slot reuse and duplicates, and has a
 one-cycle fold and one-beat results, to fit the same limit. The message model
 uses a sequence space of 8 in place of the 24-bit one, with the wrap two
 sequences into its run of six, and the pipeline model runs three sequences

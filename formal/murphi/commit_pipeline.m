@@ -1,7 +1,7 @@
 -- Commit pipeline, slot table, pass scheduler and egress of one flow, cycle by cycle
 
 -- Lane buffers hold two packets instead of four, the re-send queue one
--- descriptor, and a result is two beats instead of eight, to keep the state
+-- descriptor, and a result is one beat instead of eight, to keep the state
 -- space small. The result queue has one place per slot, as in the design, and
 -- no hold for room. PASS_CYCLES and FOLD_GAP are the design's figures.
 const
@@ -14,7 +14,7 @@ const
   PASS_CYCLES: 4;
   FOLD_GAP: 6;
   FOLD_CYCLES: 3;
-  RESULT_BEATS: 2;
+  RESULT_BEATS: 1;
   EXTRA_BUDGET: 1;
 
 type
@@ -127,6 +127,7 @@ var
   workers: array[worker_t] of worker_entry_t;
   extra_budget: budget_t;
   answer_clear: array[lane_t] of boolean;
+  idle_query: array[lane_t] of seq_t;
 
 -- Helpers
 
@@ -399,7 +400,9 @@ begin
 end;
 
 -- The scheduler sees the egress's answer of the previous cycle, and only
--- when that answer was for the same slot and sequence (answer_clear). The
+-- when that answer was for the same slot and sequence (answer_clear). A lane
+-- without a head keeps asking for its last head (idle_query), so a completing
+-- head that commits into it can meet a stale answer for its own sequence. The
 -- progress invariant asks the egress directly instead, because a stale answer
 -- is replaced one cycle later.
 function completing_may_go(k: slot_t; a: stamp_t; b: stamp_t; answered: boolean): boolean;
@@ -432,6 +435,12 @@ begin
     return 0;
   endif;
   return 1;
+end;
+
+-- Both heads of a merge ask for the same sequence, so either answer will do
+function merge_answered(): boolean;
+begin
+  return answer_clear[0] | answer_clear[1];
 end;
 
 function head_eligible(l: lane_t; registered: boolean): boolean;
@@ -500,8 +509,7 @@ begin
     merged := slot_of(h0.seq) = slot_of(h1.seq) & h0.seq = h1.seq &
               (h0.count + 1 = h1.count | h1.count + 1 = h0.count);
     if merged & (h0.completing | h1.completing) then
-      merged := completing_may_go(slot_of(h0.seq), h0.stamp, h1.stamp,
-                                  answer_of(completing_lane(h0), true));
+      merged := completing_may_go(slot_of(h0.seq), h0.stamp, h1.stamp, merge_answered());
     endif;
     if merged then
       if h0.count < h1.count then
@@ -697,13 +705,14 @@ begin
 
   egress_step(ready, lose_mask);
 
-  -- the egress answers this cycle's heads in the next cycle
+  -- the egress answers this cycle's queries in the next cycle
   for l: lane_t do
-    query_clear[l] := false;
     if head_committed(l) then
       query_seq[l] := lanes[l].entries[0].seq;
-      query_clear[l] := answer_of(l, false);
+    else
+      query_seq[l] := idle_query[l];
     endif;
+    query_clear[l] := !previous_send_pending(slot_of(query_seq[l]), query_seq[l]);
   endfor;
 
   schedule_step();
@@ -713,8 +722,11 @@ begin
   -- an answer counts only for a head of the same sequence
   for l: lane_t do
     answer_clear[l] := false;
-    if query_clear[l] & head_committed(l) then
-      answer_clear[l] := lanes[l].entries[0].seq = query_seq[l];
+    if head_committed(l) then
+      answer_clear[l] := query_clear[l] & lanes[l].entries[0].seq = query_seq[l];
+      undefine idle_query[l];
+    else
+      idle_query[l] := query_seq[l];
     endif;
   endfor;
 
@@ -783,6 +795,7 @@ begin
   extra_budget := EXTRA_BUDGET;
   for l: lane_t do
     answer_clear[l] := false;
+    idle_query[l] := 0;
   endfor;
 end;
 
