@@ -7,8 +7,8 @@ the plan and reported the faults they could show. A second review of the plan
 added four more cases. A later change, which gave the result queue one place
 per slot, dropped its hold for room and registered the scheduler's result
 descriptor, was reviewed in the same way by reviewers who had no part in it,
-and its three rows follow those of the plan. The last row is the change that
-registered the egress's busy answers, which waits for the same review. The
+and its three rows follow those of the plan. The last rows are the change that
+registered the egress's busy answers and what its review found. The
 table keeps each case, how serious it was, what changed in the design, and the
 test that covers it. A test named here is in ``dv/tests/top.list`` unless the
 column says otherwise.
@@ -181,7 +181,11 @@ column says otherwise.
        so their budgets for this one path add up to more than a period, and
        only the synthesis of the whole block times it.
 
-       PENDING-REVIEW
+       A reviewer who had no part in the change worked it cycle by cycle
+       against a result pushed just before the decision, re-sends around the
+       completing commit, an abort under a streaming re-send, both heads on
+       one slot, reset and a query that changes, and the hold was kept in
+       each. The rows below give what the review found.
      - serious
      - The egress registers each busy answer together with the query it
        answered, and the scheduler counts an answer to another query as busy.
@@ -193,6 +197,57 @@ column says otherwise.
      - every ``lockstep`` row, ``burst`` and ``latency``; the checker
        assertions ``a_answer_registered``, ``a_decided_slot_not_pending`` and
        ``a_unanswered_pass_not_taken``; ``make model``
+   * - ``smoke`` at 304000 ps. The two contributions of slot 1, seq 3 wait at
+       the lane 0 head (count 0) and the lane 1 head (count 1, completing),
+       and the lane 1 head is new in that cycle. Its answer is still for the
+       lane's previous query, so the merge is held, the lane 0 head goes
+       alone, and the completing contribution follows as a pass of its own
+       after the fold gap. Seq 5 is split in the same way. A lost merge costs
+       a pass and six cycles, not the one cycle that the row above gives.
+     - minor
+     - Both heads of a merge ask for the same slot and sequence number, so
+       the scheduler takes the answer of either lane, and the new completing
+       head merges on the answer to the older head. The pass choice still
+       starts at registers only. ``a_unanswered_pass_not_taken`` and
+       ``a_held_pass_not_taken`` accept a merged pass that is answered through
+       the other lane. Both merges of ``smoke`` are back at 304000 ps and
+       451000 ps, and its mean latency is 42.0 cycles again (42.5 with the
+       split). The ``lockstep_pairs`` rows merge 24 pairs that were split.
+     - ``smoke``, every ``lockstep`` row, ``latency``, ``burst``; the checker
+       assertions ``a_unanswered_pass_not_taken`` and ``a_held_pass_not_taken``
+   * - The pipeline model asked no query for a lane without a head, while a
+       lane of the design keeps asking for its last head. The only stale
+       answer that the model could give was the one right after a pop, which
+       the pass spacing covers anyway, so the query compare was never
+       exercised. With idle lanes asking for their last head and the compare
+       left out, a re-send of slot 0, seq 0 streams under a stalled port while
+       lane 0 is idle and its stale query is answered clear. The completing
+       contribution of seq 2 then commits into lane 0 and merges at once on
+       that answer, and the model reports a result store overwritten under a
+       queued send.
+     - minor
+     - The model keeps the last query of each idle lane, as the design does,
+       and a merge takes the answer of either lane. It now finds no error,
+       and a copy without the compare fails after 174,398 states. To stay
+       within the time limit the model sends a result in one beat instead of
+       two, so a stall between the beats of one send is no longer modelled.
+       The one-cycle delay of the result descriptor in the design and the
+       abort answer are still argued by hand.
+     - ``make model`` (``commit_pipeline``)
+   * - The argument for the hold said that a completing head behind a re-send
+       offered in C4 in cycle c is first answered in c+3, and an abort in c+4.
+       A head whose lane last asked for the same slot and sequence number, for
+       example the stale query of an earlier contribution of the generation,
+       is answered in c+2 already. An abort that repeats the last abort's
+       query is answered in c+3.
+     - documentation
+     - The hold is kept, because the re-send sits in the re-send queue's input
+       stage in c+1 and the search covers that stage. Every answer from c+2 on
+       is busy, the completing head is visible from c+2 at the earliest and
+       the abort request is valid from c+3. The design description now argues
+       from these cycles. The design is unchanged.
+     - ``teardown_resend``, ``loss_collide``, ``model_resend_race``; the
+       checker assertion ``a_no_clear_in_use``
 
 The following cases were worked through the result queue change with no fault
 found. Every decision is at least four cycles after the previous one, and the

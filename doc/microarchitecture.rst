@@ -287,7 +287,9 @@ in which the lane head before it was not of the same slot and sequence number.
 When the previous head of the lane had the same slot and sequence number, for
 example the other contribution of a two-worker slot, the egress has already
 answered that query. The decision then falls in T+6 and the first beat leaves
-in T+37.
+in T+37. The same holds for a completing head that merges with a head of the
+other lane that has waited, because the merge uses that head's answer (see
+`Holds`_).
 
 Pass scheduler
 --------------
@@ -372,16 +374,21 @@ answers before the scheduler can act on it. Three things can appear.
 * A result send. Its descriptor leaves the register in D+1 after the
   decision in D, the pending bit is set from D+2 and the answer shows it from
   D+3. The next decision on any slot is in D+4 at the earliest.
-* A re-send of another sequence number. It is offered in C4 in some cycle c,
-  sits in the re-send queue's input stage from c+1 and is in the answers from
-  c+2. Such a re-send is committed before the completing contribution of the
-  slot's current generation, because the slot is done from that commit on and
-  a retransmit of an older generation is then stale. The completing
-  contribution's verdict is therefore in c+1 or later, its head is visible in
-  c+2 at the earliest, and the first answer to its query arrives in c+3. An
-  abort is later still. The walker leaves its lanes step only once C4 holds
-  no commit of the flow, so its request is valid from c+3 and answered from
-  c+4.
+* A re-send of another sequence number. It is offered in C4 in some cycle c
+  and sits in the re-send queue's input stage in c+1. The search covers that
+  stage, so every answer from c+2 on is busy until the re-send's last beat
+  leaves. Such a re-send is committed before the completing contribution of
+  the slot's current generation, because the slot is done from that commit on
+  and a retransmit of an older generation is then stale. The completing
+  contribution's verdict is therefore in c+1 or later, and its head is
+  visible in c+2 at the earliest. Note that the head can be answered in that
+  same cycle, when the lane's previous query was the same slot and sequence
+  number (the stale query of an earlier contribution of the generation). That
+  answer is the lookup of c+1, which already sees the re-send. An abort
+  request is valid from c+3 at the earliest, because the walker leaves its
+  lanes step only once C4 holds no commit of the flow. Every answer that it
+  can use is then busy as well, even when the previous abort asked for the
+  same slot and sequence number.
 * A send moving from a queue into the stream master. It is searched in every
   cycle on its way, in the queue and then in the picked stage, so no answer
   misses it.
@@ -391,6 +398,14 @@ only hold a pass back for a cycle and never lets one through early. A new
 head or abort request has no answer yet and is held for one cycle, which adds
 a cycle to the latency of most results (see `The lane head and the pass`_).
 Regular passes do not look at the answers, so the line rate is unchanged.
+
+A merge takes the answer of either lane, because both heads ask for the same
+slot and sequence number. We need this for a completing head that has just
+arrived while its partner has waited. Its own answer is still for the lane's
+previous head, and if the merge waited for it, the older head would go alone
+in the meantime and the completing head would follow as a pass of its own
+after the fold gap. With the older head's answer, the pair merges as soon as
+the completing head is visible.
 
 Because the completing contribution is the newest of its generation, the order
 rule already keeps it waiting until the other contributions of its slot have
