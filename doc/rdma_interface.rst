@@ -168,9 +168,11 @@ completion is queued, so a post is certain to find room once the completion of
 an earlier work request of its QP has left the completion port.
 
 ``s_wr_ready`` is low while the completion queue has no free credit (see
-Completions), and for the cycles in which the requester's pipeline takes
-another operation. It never depends on the state of the QP of the waiting
-work request.
+Completions), in the cycles in which the requester's pipeline takes another
+operation, and in the cycle after it takes one that can make a completion
+(an ACK, NAK, timer expiry, read error or waiting completion), so that a post
+never takes the credit that such an operation needs. It never depends on the
+state of the QP of the waiting work request.
 
 Packets
 -------
