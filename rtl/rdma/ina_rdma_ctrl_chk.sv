@@ -350,7 +350,7 @@ module ina_rdma_ctrl_chk
   // Flags offer every entry left after this cycle, up to two, and a single
   // entry goes to the two producers in turn.
   a_credits_offered :
-  assert property (1'b1 |=> 32'(ctrl_req_credit_ok) + 32'(ctrl_resp_credit_ok)
+  assert property ($past(rst_n) |-> 32'(ctrl_req_credit_ok) + 32'(ctrl_resp_credit_ok)
       == ((CQ_DEPTH - $past(
       count_after
   ) >= 2) ? 2 : CQ_DEPTH - $past(
