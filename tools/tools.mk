@@ -6,12 +6,19 @@
 SIM_CMD ?= poppy sim --threads 1
 SIM_TOP ?= --top
 SIM_SEED ?= --seed
+# Start the design under test from a random state drawn from the seed
+SIM_RANDOM_INIT ?= --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # Elaboration check of the whole design: no latch, loop, undriven or multiply
 # driven net. The macro model is read as a trusted black box.
 ELAB_CMD = gatesyn lint --top ina_top --rules chip --no-latches \
   --blackbox fakeregfile_128x64 --ours rtl/macros/fakeregfile_128x64.sv \
   -f rtl/ina.f
+
+# The same check of the host transport
+ELAB_RDMA_CMD = gatesyn lint --top ina_rdma_top --rules chip --no-latches \
+  --blackbox fakeregfile_128x64 --ours rtl/macros/fakeregfile_128x64.sv \
+  -f rtl/rdma.f
 
 # Synthesis of one top at the slow corner, with its report check. Arguments:
 # top, file list, constraints and the build folder.
