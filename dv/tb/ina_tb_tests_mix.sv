@@ -1022,16 +1022,23 @@ class ina_mix_tests extends ina_loss_tests;
   endtask
 
   // Drained flows: flow bits, interrupt and TEARDOWN_FLOW, then each number
-  // is set up again. TEARDOWN_FLOW names the later of two that finish
-  // between polls, and either may finish first.
+  // is set up again. Flows finish in the order of the draining list, because a
+  // second teardown is only written while the first flow drains or after it.
+  // A flow that still drained at the first bitmap read can finish before the
+  // TEARDOWN_FLOW read or the W1C, so we read the bitmaps again behind both
+  // and retire such a flow in this poll.
   task poll_draining();
     bit [31:0] low;
     bit [31:0] high;
     bit [63:0] active;
     bit [63:0] drain_bits;
     bit [31:0] value;
+    bit [31:0] named_flow;
+    int order[$];
     int finished[$];
     int still[$];
+    int first_named = -1;
+    int last_named;
     bit named = 0;
     env.registers.read(REG_FLOW_ACTIVE_LO, low);
     env.registers.read(REG_FLOW_ACTIVE_HI, high);
@@ -1047,6 +1054,7 @@ class ina_mix_tests extends ina_loss_tests;
       else
         ina_report::fail($sformatf("flow %0d still draining after %0d cycles", flow, DRAIN_LIMIT));
     end
+    order = draining;
     draining = still;
     if (finished.size() == 0) return;
 
@@ -1056,12 +1064,39 @@ class ina_mix_tests extends ina_loss_tests;
         value[INT_BIT_TEARDOWN_DONE], $sformatf(
         "INT_STATUS %08h lacks teardown_done once flow %0d is idle", value, finished[0]));
     check_irq(value, $sformatf("after the teardown of flow %0d", finished[0]));
-    env.registers.read(REG_TEARDOWN_FLOW, value);
-    foreach (finished[i]) if (value == 32'(finished[i])) named = 1;
-    ina_report::check(named, $sformatf(
-                      "TEARDOWN_FLOW reads %0d after flows %p finished draining", value, finished));
+    env.registers.read(REG_TEARDOWN_FLOW, named_flow);
     // The bit is left set at times, so that the interrupt checks see it
     if ($urandom % 2 == 0) env.registers.write(REG_INT_STATUS, INT_TEARDOWN_DONE);
+
+    // Flows that finished behind the first bitmap read
+    foreach (order[i]) if (!drain_bits[order[i]]) first_named = i;
+    last_named = order.size() - 1;
+    if (still.size() != 0) begin
+      env.registers.read(REG_FLOW_DRAINING_LO, low);
+      env.registers.read(REG_FLOW_DRAINING_HI, high);
+      drain_bits = {high, low};
+      for (int i = order.size() - 1; i > first_named; i--) begin
+        if (drain_bits[order[i]]) last_named = i - 1;
+      end
+      draining.delete();
+      foreach (still[i]) begin
+        if (drain_bits[still[i]]) begin
+          draining.push_back(still[i]);
+        end else begin
+          env.model.teardown_done(still[i]);
+          finished.push_back(still[i]);
+        end
+      end
+    end
+
+    for (int i = first_named; i <= last_named; i++) if (named_flow == 32'(order[i])) named = 1;
+    ina_report::check(named, $sformatf(
+                      "TEARDOWN_FLOW reads %0d, drain order %p, flows %0d to %0d of it finished",
+                      named_flow,
+                      order,
+                      first_named,
+                      last_named
+                      ));
     foreach (finished[i]) begin
       teardowns_done++;
       set_up_again(finished[i]);
