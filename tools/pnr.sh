@@ -46,24 +46,35 @@ layout_with_macros() {
   local logs=$work/logs/asap7/$unit/base
   local keep=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
 
-  flow SYNTH_NETLIST_FILES="$work/synth/$unit.v" grt || return 1
+  if [ -z "${PNR_FROM_ROUTE:-}" ]; then
+    flow SYNTH_NETLIST_FILES="$work/synth/$unit.v" grt || return 1
 
-  printf 'read_db %s\nwrite_def %s\n' "$results/5_1_grt.odb" "$results/5_1_grt.def" \
-    > "$work/def_export.tcl"
-  laypnr -exit "$work/def_export.tcl" || return 1
+    printf 'read_db %s\nwrite_def %s\n' "$results/5_1_grt.odb" "$results/5_1_grt.def" \
+      > "$work/def_export.tcl"
+    laypnr -exit "$work/def_export.tcl" || return 1
 
-  flow "${keep[@]}" \
-    --eval="unit-route: ; $(command -v openroad) -exit $project_dir/syn/detail_route_def.tcl" \
-    unit-route > "$logs/5_2_route.log" 2>&1
-  local route_status=$?
-  tail -40 "$logs/5_2_route.log"
-  [ $route_status -eq 0 ] || return 1
+    flow "${keep[@]}" \
+      --eval="unit-route: ; $(command -v openroad) -exit $project_dir/syn/detail_route_def.tcl" \
+      unit-route > "$logs/5_2_route.log" 2>&1
+    local route_status=$?
+    tail -40 "$logs/5_2_route.log"
+    [ $route_status -eq 0 ] || return 1
+  fi
+
+  # The steps before detailed routing are never run again from here, even
+  # where a file of syn/ is newer than their results (a new clone).
+  local file
+  for file in "$results"/[1-4]_* "$results"/5_1_*; do
+    keep+=(-o "$file")
+  done
 
   # OpenROAD counts a macro pin into the area of the wire that lands on it, and
   # laypnr does not, so a few short landings fail the minimum area of M4 in
-  # laypnr's check. finish_route mends them. The routed DEF also leaves the
-  # cells' supply pins on no net, so they are connected to the power nets
-  # again before the final checks.
+  # laypnr's check. finish_route mends most of them. On the datapath it left
+  # two landings that jog through M5 and M6 beside their own wire, and what it
+  # leaves gets a patch from syn/macro_pin_patches.tcl. The routed DEF also
+  # leaves the cells' supply pins on no net, so they are connected to the
+  # power nets again before the final checks.
   {
     echo 'foreach lef [concat $::env(TECH_LEF) $::env(SC_LEF) $::env(ADDITIONAL_LEFS)] {'
     echo '  read_lef $lef'
@@ -74,6 +85,9 @@ layout_with_macros() {
     echo 'global_connect'
     echo "drt::check_drc -output_file $work/reports/asap7/$unit/base/5_import_drc.rpt"
     echo 'puts "finish_route: [finish_route] violations left"'
+    echo "source $project_dir/syn/macro_pin_patches.tcl"
+    echo "set faulty [patch_macro_pin_landings $work/reports/asap7/$unit/base/5_patch_drc.rpt]"
+    echo 'puts "pin landings: $faulty still faulty"'
     echo "write_db $results/5_2_route.odb"
   } > "$work/def_import.tcl"
   flow "${keep[@]}" --eval="unit-import: ; laypnr -exit $work/def_import.tcl" unit-import \
@@ -83,6 +97,45 @@ layout_with_macros() {
 }
 
 run_unit() {
+  # PNR_FROM_ROUTE=1 keeps the unit's build folder and goes on from the DEF of
+  # OpenROAD's router, for a change in the steps after detailed routing. The
+  # flow log and the layout time then add to those of the earlier run.
+  local earlier=0
+  if [ -n "${PNR_FROM_ROUTE:-}" ]; then
+    if [ ! -f "$work/results/asap7/$unit/base/5_2_route.def" ]; then
+      echo "pnr: $unit has no routed DEF to go on from" >&2
+      return 1
+    fi
+    earlier=$(cat "$work/flow_seconds.txt" 2>/dev/null || echo 0)
+  else
+    synthesize_unit || return 1
+  fi
+
+  # Layout
+  local start=$SECONDS
+  local flow_status
+  if grep -q fakeregfile "$work/synth/$unit.v"; then
+    layout_with_macros >> "$work/flow.log" 2>&1
+    flow_status=$?
+  else
+    flow SYNTH_NETLIST_FILES="$work/synth/$unit.v" >> "$work/flow.log" 2>&1
+    flow_status=$?
+  fi
+  echo "$((SECONDS - start + earlier))" > "$work/flow_seconds.txt"
+  if [ $flow_status -ne 0 ]; then
+    tail -20 "$work/flow.log"
+    echo "pnr: the flow stopped on $unit, see $work/flow.log" >&2
+  fi
+
+  # Equivalence of the routed netlist
+  local routed=$work/results/asap7/$unit/base/6_final.v
+  if [ -f "$routed" ]; then
+    "$tools_dir/eqcheck.sh" "$unit" "$routed" "$work/eq"
+  fi
+  return $flow_status
+}
+
+synthesize_unit() {
   local start=$SECONDS
   rm -rf "$work"
   mkdir -p "$work/synth" "$work/eq/in"
@@ -109,29 +162,6 @@ run_unit() {
   fi
   flow --eval='unit-libs: ; @echo $(WC_LIB_FILES)' unit-libs > "$work/eq/libs.txt"
   echo "$((SECONDS - start))" > "$work/synth/seconds.txt"
-
-  # Layout
-  start=$SECONDS
-  local flow_status
-  if grep -q fakeregfile "$work/synth/$unit.v"; then
-    layout_with_macros > "$work/flow.log" 2>&1
-    flow_status=$?
-  else
-    flow SYNTH_NETLIST_FILES="$work/synth/$unit.v" > "$work/flow.log" 2>&1
-    flow_status=$?
-  fi
-  echo "$((SECONDS - start))" > "$work/flow_seconds.txt"
-  if [ $flow_status -ne 0 ]; then
-    tail -20 "$work/flow.log"
-    echo "pnr: the flow stopped on $unit, see $work/flow.log" >&2
-  fi
-
-  # Equivalence of the routed netlist
-  local routed=$work/results/asap7/$unit/base/6_final.v
-  if [ -f "$routed" ]; then
-    "$tools_dir/eqcheck.sh" "$unit" "$routed" "$work/eq"
-  fi
-  return $flow_status
 }
 
 status=0
