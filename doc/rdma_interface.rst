@@ -24,7 +24,11 @@ While the block is in reset, including those two cycles, no port accepts a
 transfer and no port offers one: ``s_axis_rx_tready``, ``s_wr_ready``,
 ``m_axis_tx_tvalid``, ``m_cqe_valid``, ``m_axi_arvalid``, ``m_axi_rready``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready`` and ``irq``
-are low. The earliest transfer on any port is sampled on edge 3. Reset returns
+are low. Every ready output is driven by a register that is set at the
+earliest by edge 3, the first edge after the block leaves reset, so the
+earliest transfer that ``s_axis_rx_tready``, ``s_wr_ready``,
+``m_axi_rready`` or ``m_axi_bready`` takes is sampled on edge 4. An APB
+access whose setup phase is sampled on edge 3 completes on edge 4. Reset returns
 every QP to the reset state, empties every buffer and queue, and clears every
 register and counter to its reset value. A packet that is being sent when
 reset is asserted is abandoned without its ``tlast``, and host memory
@@ -349,9 +353,10 @@ The send side of a QP keeps ``snd_una``, the oldest unacknowledged PSN,
 flight, lost, retransmitted or acknowledged. The transmit scheduler visits the
 QPs that have something to send in round-robin order. A QP sends its lost
 packets first, lowest PSN first, and otherwise its next new packet while
-``snd_nxt - snd_una < W``. A lost packet that is sent again becomes
-retransmitted and counts in ``CNT_RETRANSMIT``. Every data packet sent counts
-in ``CNT_DATA_SENT``.
+``snd_nxt - snd_una < W``. A lost packet that is chosen to be sent again
+becomes retransmitted and counts in ``CNT_RETRANSMIT`` when it is chosen, even
+if its payload read then fails. Every data packet that leaves on the transmit
+port counts in ``CNT_DATA_SENT``.
 
 An ACK (syndrome 0) is valid when ``cum_psn`` lies in ``[snd_una, snd_nxt]``
 and no SACK bit stands for a PSN at or beyond ``snd_nxt``. It moves
