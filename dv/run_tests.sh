@@ -3,14 +3,20 @@
 # Usage: [TEST_JOBS=N] run_tests.sh LIST BUILD_DIR
 # SIM_MODE=sim runs each test in the simulator given by SIM_CMD, SIM_TOP and
 # SIM_SEED; SIM_MODE=verilator builds the testbench once and runs the binary.
-# @BUILD@ in a test's arguments stands for BUILD_DIR.
+# TB_FILES and TB_TOP name the testbench (the engine's by default) and TB_DUT
+# the module of the design under test.
+# @BUILD@ in a test's arguments stands for BUILD_DIR, and @RANDOM_INIT@ for
+# the options that start TB_DUT from a random state drawn from the test's seed
+# (SIM_RANDOM_INIT, in which @SEED@ and @MODULE@ are filled in).
 set -u
 list=$1
 build=$2
 mkdir -p "$build"
 mode=${SIM_MODE:-sim}
 jobs=${TEST_JOBS:-$(nproc)}
-files="-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c"
+files=${TB_FILES:-"-f dv/tb/ina_tb.f dv/model/ina_fp32_dpi.c"}
+top=${TB_TOP:-tb}
+dut=${TB_DUT:-ina_top}
 
 # Only the model's hot code is optimized, because the C++ compile of the cold
 # code at -O2 takes many times longer than all the runs that it would speed up.
@@ -18,24 +24,45 @@ if [ "$mode" = verilator ]; then
   if ! verilator --binary --timing --assert -Wno-fatal -O2 -j 0 \
       --output-split-cfuncs 5000 -CFLAGS -ffp-contract=off \
       -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
-      --top-module tb -Mdir "$build/obj" -o tb $files >"$build/build.log" 2>&1; then
+      --top-module "$top" -Mdir "$build/obj" -o tb $files >"$build/build.log" 2>&1; then
     tail -40 "$build/build.log"
     echo "0 passed, 1 failed"
     exit 1
   fi
 fi
 
+# Options of a random initial state, or nothing when the simulator has none
+random_init() {
+  local seed=$1 options
+  if [ "$mode" = verilator ]; then
+    echo "+verilator+rand+reset+2 +verilator+seed+$seed"
+    return 0
+  fi
+  [ -n "${SIM_RANDOM_INIT:-}" ] || return 1
+  options=${SIM_RANDOM_INIT//@SEED@/$seed}
+  echo "${options//@MODULE@/$dut}"
+}
+
 # One test, with its own log, exit code and run time
 run_one() {
-  local name=$1 args=$2 seed log start
+  local name=$1 args=$2 seed log start init
   args=${args//@BUILD@/$build}
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
   log="$build/$name.log"
   start=$(date +%s)
+  if [[ "$args" == *@RANDOM_INIT@* ]]; then
+    if ! init=$(random_init "${seed:-1}"); then
+      echo "no option for a random initial state (SIM_RANDOM_INIT)" >"$log"
+      echo 1 >"$build/$name.rc"
+      echo 0 >"$build/$name.seconds"
+      return
+    fi
+    args=${args//@RANDOM_INIT@/$init}
+  fi
   if [ "$mode" = verilator ]; then
     "$build/obj/tb" $args >"$log" 2>&1
   else
-    $SIM_CMD $files $SIM_TOP tb $SIM_SEED "${seed:-1}" $args >"$log" 2>&1
+    $SIM_CMD $files $SIM_TOP "$top" $SIM_SEED "${seed:-1}" $args >"$log" 2>&1
   fi
   echo $? >"$build/$name.rc"
   echo $(($(date +%s) - start)) >"$build/$name.seconds"
