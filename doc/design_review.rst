@@ -1,6 +1,9 @@
 Design review
 =============
 
+Reduction engine
+----------------
+
 The architecture was reviewed before any RTL was written, by reviewers who
 read only the requirements and the plan. They worked concrete cases through
 the plan and reported the faults they could show. A second review of the plan
@@ -278,3 +281,142 @@ a lane stops, with no result mismatch. The checks run for this review
 were ``make lint``, ``make elab`` and the top-level list in the simulator.
 At the change, 39 tests passed and the five above failed. After their
 rework, the five pass.
+
+Host transport
+--------------
+
+The transport's plan was reviewed in the same way before its RTL, by a
+reviewer who read only the requirements and the plan and worked ordinary
+traffic, losses, full queues, errors, resets and the budgets through it. The
+Murphi models of the protocol and of both state pipelines then found five more
+cases, which close the table. A test named here is in
+``dv/rdma/tests/peer.list`` unless the column says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The host stops reading completions, a QP's eight work requests are
+       acknowledged but cannot complete, and a ninth post is refused. Its error
+       completion can be neither queued nor held. With one free entry, both
+       pipelines could also claim it in the same cycle.
+     - serious
+     - One completion credit count shared by both pipelines and refused posts,
+       taken where the producer decides. The work-request input is held while
+       no credit is left, and a refusal is outside its QP's completion order.
+     - ``rdma_t1_refused_post_full_cq``; the credit assertions of the control
+       checker
+   * - A receiver whose host holds completions: the sender marks the held PSN
+       lost, the receiver drops the re-send as a duplicate, and the sender
+       exhausts its retries although everything was delivered.
+     - serious
+     - A held ACK syndrome. It marks the cumulative PSN acknowledged without
+       moving ``snd_una``, restarts the timer and clears the retry count, and
+       an ACK is due when a held ``rcv_nxt`` moves on.
+     - ``rdma_t2_held_ack_receiver``, ``rdma_t2_held_ack_sender``
+   * - A PSN is marked lost while its first copy is delayed, its re-send read
+       waits for buffer room, the original is acknowledged and the work request
+       completes, and the stale read is issued on freed host memory.
+     - serious
+     - A work request completes only when every read issued for it has
+       returned, and a read error on an acknowledged PSN is counted and
+       dropped.
+     - ``rdma_t3_late_read_after_ack``
+   * - PSN 20 of one work request is delivered and PSN 21 of the next is
+       NAKed, and the error went to the first outstanding request.
+     - minor
+     - A NAK first acts as an ACK for its cumulative PSN, then the request
+       holding the NAKed PSN gets the error and every other outstanding one is
+       flushed, in posting order.
+     - ``rdma_t4_nak_attribution``
+   * - The timer scan reads a QP's deadline one cycle after an ACK moves
+       ``snd_una``, and the expiry would mark the new window lost.
+     - minor
+     - The expiry carries the timer's epoch and is checked again against the
+       QP's state inside the pipeline.
+     - ``rdma_t5_ack_expiry_race``
+   * - Post, send, ACK and completion took four requester operations per
+       32-byte message, every slot of the budget.
+     - minor
+     - An ACK queues the completion that it causes when credit is there, and
+       returning reads are counters, not operations.
+     - ``rdma_t6_small_messages``; ``small_messages`` in
+       ``dv/rdma/tests/top.list``
+   * - The plan placed ACK building in the pipeline in one place and beside it
+       in another, and answered a duplicate of an unplaced packet.
+     - minor
+     - Building an ACK reads flops and is not an operation, the owed flags sit
+       beside the pipeline, and a duplicate that is seen but not placed gets no
+       ACK.
+     - ``rdma_t7_duplicate_unplaced``
+   * - Finding the work request of a lost PSN needed a search of the send
+       queue.
+     - minor
+     - The QP's state keeps the work request of every PSN of its window.
+     - ``rdma_t8_retransmit_each_wr``
+   * - A drop for QP 5 reads its state, a setup writes it a cycle later, and
+       the drop writes stale state back.
+     - minor
+     - Setup and reset are operations of both pipelines.
+     - ``rdma_t9_setup_after_packet``
+   * - Only one of the two state pipelines was to be model-checked.
+     - minor
+     - Both pipelines are modelled cycle by cycle.
+     - ``make model``
+   * - ACKs could wait behind a data packet's placement or be lost at a full
+       ACK queue.
+     - minor
+     - ``tready`` also drops while the ACK queue is full, and an ACK waits only
+       for the header flops, never for a placement.
+     - ``rdma_t11_ack_queue_full``
+   * - PSNs 10 to 12 of one message arrive as 12, 10, 11, and the receiver
+       could not check a packet against its place in the message.
+     - minor
+     - Every data header carries the packet's offset in its message, and each
+       inconsistent kind gets a NAK for an invalid request.
+     - ``rdma_t12_inconsistent_headers``
+   * - The small-packet receive figure assumed a peer never sends faster than
+       one packet every four cycles, but retransmissions after an expiry leave
+       back to back.
+     - minor
+     - The target keeps one packet every four cycles, and faster bursts may
+       lower ``tready`` but lose nothing.
+     - ``rdma_t13_small_retransmit_burst``
+   * - With the held ACK alone, a held window is wholly acknowledged, later
+       expiries have nothing to send, and the sender still gives up. The same
+       happens when the held PSN was already SACKed.
+     - serious
+     - An expiry that finds the whole window acknowledged sends ``snd_una``
+       once more as a probe, which the peer answers with a held ACK.
+     - ``rdma_model_1_hold_probe``, ``rdma_model_2_hold_after_sack``
+   * - A post issued with one credit left, the responder took that credit in
+       the same cycle, and the post's refusal found none.
+     - serious
+     - A post reserves its credit when it issues and gives it back when it is
+       accepted.
+     - ``rdma_model_3_credit_race``
+   * - An error flush completed a work request whose read was still in flight.
+     - serious
+     - A flush waits for the work request's reads as a normal completion does.
+     - ``rdma_model_4_flush_waits_read``
+   * - Two sends on one QP in consecutive cycles, or an operation issued two
+       cycles after a NAK of its QP, decided from stale state.
+     - serious
+     - Forwards from the write stage to the decide stage and to the read.
+     - ``rdma_model_5_back_to_back_sends``, ``rdma_model_6_op_after_nak``
+   * - A PSN placed in the cycle that the QP's owed ACK leaves was never
+       SACKed when the clear won.
+     - minor
+     - A set in the cycle of a clear wins.
+     - ``rdma_model_7_owed_ack_race``
+   * - A QP reset while its receive side held a completion for credit
+       dropped the completion, and a completion operation queued behind the
+       reset found no state.
+     - minor
+     - A completion operation for a QP in reset does nothing, and the reset
+       command finishes only once the QP's placement reports have returned.
+     - ``rdma_model_8_reset_held_completion``
