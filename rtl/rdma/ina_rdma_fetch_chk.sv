@@ -225,8 +225,10 @@ module ina_rdma_fetch_chk
   a_r_last :
   assert property (r_taken |-> m_axi_rlast == (burst_beat_q == burst_last_q[bursts_returned_q%BURST_DEPTH]));
 
+  // From the second edge of the run, because a reset that is low from time zero
+  // gives the flops no falling edge before the first
   a_rready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_rready && !m_axi_arvalid);
+  assert property (disable iff (1'b0) 1'b1 ##1 !rst_n |-> !m_axi_rready && !m_axi_arvalid);
 
   // Read outcomes in order, with the error of any beat
   a_done_returned :

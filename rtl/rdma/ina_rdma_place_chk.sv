@@ -221,10 +221,12 @@ module ina_rdma_place_chk
   end
 
   // Reset and request port
-  // These checks sample the reset on purpose, because they cover the reset itself
+  // These checks sample the reset on purpose, because they cover the reset itself.
+  // They skip the first edge of the run, because a reset that is low from time
+  // zero gives the flops no falling edge before it.
   /* verilator lint_off SYNCASYNCNET */
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |->
+  assert property (disable iff (1'b0) 1'b1 ##1 !rst_n |->
       !place_resp_req_ready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
   /* verilator lint_on SYNCASYNCNET */
 

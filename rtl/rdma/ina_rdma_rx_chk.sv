@@ -213,10 +213,12 @@ module ina_rdma_rx_chk
   end
 
   // Slave side of the stream
-  // This check samples the reset on purpose, because it covers the reset itself
+  // This check samples the reset on purpose, because it covers the reset itself.
+  // It skips the first edge of the run, because a reset that is low from time
+  // zero gives the flops no falling edge before it.
   /* verilator lint_off SYNCASYNCNET */
   a_tready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_axis_rx_tready);
+  assert property (disable iff (1'b0) 1'b1 ##1 !rst_n |-> !s_axis_rx_tready);
   /* verilator lint_on SYNCASYNCNET */
 
   a_tvalid_known :

@@ -143,8 +143,10 @@ module ina_rdma_tx_egress_chk
   a_no_gap :
   assert property (port_beat_q != 0 |-> m_axis_tx_tvalid);
 
+  // From the second edge of the run, because a reset that is low from time zero
+  // gives the flops no falling edge before the first
   a_tvalid_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axis_tx_tvalid);
+  assert property (disable iff (1'b0) 1'b1 ##1 !rst_n |-> !m_axis_tx_tvalid);
 
   // Every beat at the port is the next one taken
   a_port_taken :

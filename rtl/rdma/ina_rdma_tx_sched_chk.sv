@@ -88,8 +88,10 @@ module ina_rdma_tx_sched_chk
   assert property (reserved_entries <= DESC_DEPTH);
 
   // Nothing offered in reset
+  // From the second edge of the run, because a reset that is low from time zero
+  // gives the flops no falling edge before the first
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !tx_req_send_valid);
+  assert property (disable iff (1'b0) 1'b1 ##1 !rst_n |-> !tx_req_send_valid);
 
   // Cases the tests should reach
   c_back_to_back :

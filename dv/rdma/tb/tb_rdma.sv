@@ -158,6 +158,14 @@ module tb;
     control_fault_seen = 1'b1;
   endfunction
 
+  // The first edge of the run is not checked. From a random start state the
+  // synchronized reset can be low from time zero with no falling edge, and the
+  // simulator then clears the registers only at the first clock edge, where
+  // the asynchronous reset of the silicon clears them at once.
+  bit first_edge_seen;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   always @(posedge clk) begin
     if (reset.rst_n !== 1'b1) edges_after_release = 0;
     else if (edges_after_release <= RELEASE_EDGES) edges_after_release++;
@@ -167,7 +175,7 @@ module tb;
   // the outputs sampled on that edge still show reset.
   for (genvar e = 0; e < RDMA_ENDS; e++) begin : g_check
     always @(posedge clk) begin
-      if (reset.rst_n !== 1'b1 || edges_after_release < RELEASE_EDGES) begin
+      if (first_edge_seen && (reset.rst_n !== 1'b1 || edges_after_release < RELEASE_EDGES)) begin
         if ({
               rx[e].tready,
               work[e].ready,

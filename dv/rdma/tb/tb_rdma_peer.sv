@@ -130,8 +130,8 @@ module tb_peer;
     forever begin
       @(posedge clk);
       if (rdma_cycle >= cycle_limit) begin
-        ina_rdma_report::fail($sformatf("watchdog: test still running after %0d cycles",
-                                        cycle_limit));
+        ina_rdma_report::fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit
+                              ));
         finish_test();
       end
       if (rdma_progress != last_progress) begin
@@ -156,13 +156,21 @@ module tb_peer;
 
   // The block leaves reset on the second edge that samples rst_n high, so
   // the outputs sampled on that edge still show reset.
+  // The first edge of the run is not checked. From a random start state the
+  // synchronized reset can be low from time zero with no falling edge, and the
+  // simulator then clears the registers only at the first clock edge, where
+  // the asynchronous reset of the silicon clears them at once.
+  bit first_edge_seen;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   always @(posedge clk) begin
     if (reset.rst_n !== 1'b1) edges_after_release = 0;
     else if (edges_after_release <= RELEASE_EDGES) edges_after_release++;
     if (reset.rst_n === 1'b1 && edges_after_release == 1 && env != null)
       env.release_cycle = rdma_cycle;
 
-    if (edges_after_release <= RELEASE_EDGES) begin
+    if (first_edge_seen && edges_after_release <= RELEASE_EDGES) begin
       if ({
             rx.tready,
             work.ready,
@@ -214,7 +222,9 @@ module tb_peer;
           ))
         control_fault("unknown control output after reset");
       if (control.psel === 1'b1 && control.penable === 1'b1 && control.pready === 1'b1 &&
-          control.pwrite === 1'b0 && $isunknown(control.prdata))
+          control.pwrite === 1'b0 && $isunknown(
+              control.prdata
+          ))
         control_fault($sformatf("unknown prdata %h in a read access phase", control.prdata));
     end
   end
