@@ -337,7 +337,7 @@ An ACK is due for a QP, and the QP owes one, when:
   side enters the error state.
 
 An owed ACK is one flag per QP, so ACKs that fall due together are sent once.
-The ACK is built from the QP's state when it is sent, with ``cum_psn`` equal to
+The ACK is built from the QP's state when the egress takes it, with ``cum_psn`` equal to
 ``rcv_nxt``, SACK bit *i* equal to the placed bit of ``rcv_nxt + 1 + i`` for
 *i* below ``W - 1`` and zero above, ``msn`` equal to the last completed MSN
 (``0xFFFFFF`` before the first), and ``dest_qpn`` equal to the QP's remote QP
@@ -416,8 +416,11 @@ Transmit port
 Data packets leave in the order in which their payload was fetched, and only
 once the whole payload is in the transmit buffer, so ``m_axis_tx_tvalid`` never
 drops inside a packet. ACKs and NAKs are single beats taken from the owed flags
-in round-robin order over QPs. When both an ACK and a data packet wait, they
-leave alternately. ACKs and NAKs count in ``CNT_ACK_SENT`` and
+in round-robin order over QPs. When both an ACK and a whole data packet wait
+at a packet boundary, they are taken alternately. Up to three beats can be
+held ahead of the port, so while the port is stalled ACKs taken before a data
+packet was whole leave first. For example, with the port held while four ACKs
+fall due and four data packets are fetched, the port can show A A A D A D D D. ACKs and NAKs count in ``CNT_ACK_SENT`` and
 ``CNT_NAK_SENT``.
 
 Completions

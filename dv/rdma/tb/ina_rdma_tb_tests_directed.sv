@@ -876,13 +876,17 @@ class ina_rdma_directed_tests;
     env.expect_counter_changes('{CNT_PLACED, CNT_ACK_SENT}, '{9, 3}, "coalescing counters");
   endtask
 
-  // ACKs and data packets that wait together leave alternately
+  // ACKs and data packets that wait together are taken alternately. Up to
+  // three ACK beats can be taken into the egress's output stage before the
+  // first data packet is whole, and they leave first.
   task tx_alternation();
     int unsigned sender = 22;
     ina_rdma_pkg::ina_rdma_wr_t wr;
     ina_rdma_frame frames[$];
     int unsigned acks = 0;
     int unsigned reads_seen;
+    int first_data = -1;
+    bit later_other;
     string order = "";
     configure();
     setup(sender, 24'h2200, 24'h0);
@@ -904,12 +908,24 @@ class ina_rdma_directed_tests;
                                                          frames.size()));
     foreach (frames[i]) begin
       if (ina_rdma_peer::is_ack(frames[i])) acks++;
+      else if (first_data < 0) first_data = i;
       order = {order, ina_rdma_peer::is_ack(frames[i]) ? "A" : "D"};
-      if (i != 0)
-        ina_rdma_report::check(ina_rdma_peer::is_ack(frames[i]) !=
-                                   ina_rdma_peer::is_ack(frames[i-1]), $sformatf(
-                               "frames %0d and %0d are of one kind while both kinds wait", i - 1,
-                               i));
+    end
+    ina_rdma_report::check(first_data >= 0 && first_data <= 3, $sformatf(
+                           "first data packet is frame %0d, expected at most 3", first_data));
+
+    // From the first data packet on, two frames of one kind follow each other
+    // only once the other kind has run out
+    for (int i = first_data + 1; i > 0 && i < frames.size(); i++) begin
+      if (ina_rdma_peer::is_ack(frames[i]) == ina_rdma_peer::is_ack(frames[i-1])) begin
+        later_other = 0;
+        for (int j = i + 1; j < frames.size(); j++)
+          if (ina_rdma_peer::is_ack(frames[j]) != ina_rdma_peer::is_ack(frames[i]))
+            later_other = 1;
+        ina_rdma_report::check(!later_other, $sformatf(
+                               "frames %0d and %0d are of one kind while both kinds wait",
+                               i - 1, i));
+      end
     end
     ina_rdma_report::check(acks == 4, $sformatf("%0d ACKs, expected 4", acks));
     ina_rdma_report::note($sformatf("transmit order %s (A for ACK, D for data)", order));
