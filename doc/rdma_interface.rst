@@ -391,7 +391,10 @@ held ACK, which clears the retry count, or with the ACK that was lost. An
 expiry counts in ``CNT_TIMEOUT`` when it takes effect, which is whenever it
 finds the QP ready with ``snd_una != snd_nxt`` and the timer not restarted
 since, even if no PSN was left to mark. An ACK that arrives just before an expiry
-cancels it. The retry count clears when ``snd_una`` advances. When the count
+cancels it. A timer of *T* ticks of *P* cycles
+expires between (*T* - 1) *P* and *T* *P* + 70 cycles after it was last
+started, because the tick count runs free and the timers are scanned one QP a
+cycle. The retry count clears when ``snd_una`` advances. When the count
 would pass the QP's retry limit, the send side enters the error state instead,
 and in posting order the oldest outstanding work request completes with
 ``CQE_RETRY_EXCEEDED`` and every other with ``CQE_FLUSHED``.
@@ -481,7 +484,8 @@ ACKs that arrive for it are dropped. Packets of the QP whose payload read was
 already issued still leave on the transmit port. The command is done once nothing of the QP is
 in flight inside the block: no payload read, no packet in the transmit buffer,
 no write and no placement report. Completions of the QP that are already in
-the completion queue still leave. Other QPs run on throughout.
+the completion queue still leave, and a receive completion that waits for
+credit is discarded. Other QPs run on throughout.
 
 Both setup and reset set ``INT_CMD_DONE`` when done, and so does a refused
 setup. A QP's ``QP_READY`` bit clears when its reset starts, and its error
@@ -568,7 +572,8 @@ raises ``pslverr``. Every access completes in the cycle after its setup phase
    * - 0x050, 0x054
      - ``QP_READY_LO``, ``QP_READY_HI``
      - RO
-     - one bit per QP that is set up and not reset
+     - one bit per QP that is set up and not reset, kept while its send side
+       is in error
    * - 0x058, 0x05C
      - ``SEND_ERROR_LO``, ``SEND_ERROR_HI``
      - RO
