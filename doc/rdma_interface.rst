@@ -277,18 +277,18 @@ for each PSN of the window a seen bit and a placed bit. A data packet with
 ``d = psn - rcv_nxt`` in serial arithmetic and window *W* is handled as
 follows:
 
-====================================  ========================================  ========================
-Case                                  Outcome                              Counter
-====================================  ========================================  ========================
-QP in reset or being reset           dropped, no ACK                      ``CNT_DROP_QP_STATE``
-receive side in error                 dropped, NAK due                     ``CNT_DROP_ERROR_STATE``
-0 <= d < W, not seen                  accepted, checked, written           none
-0 <= d < W, seen, not placed          dropped, no ACK                      ``CNT_DROP_DUPLICATE``
-0 <= d < W, placed                    dropped, ACK due                     ``CNT_DROP_DUPLICATE``
--W <= d < 0                           dropped, ACK due                     ``CNT_DROP_DUPLICATE``
-W <= d                                too new, dropped, ACK due            ``CNT_DROP_TOO_NEW``
-d < -W                                stale, dropped, ACK due              ``CNT_DROP_STALE``
-====================================  ========================================  ========================
+==============================  ============================  ==========================
+Case                            Outcome                       Counter
+==============================  ============================  ==========================
+QP in reset or being reset      dropped, no ACK               ``CNT_DROP_QP_STATE``
+receive side in error           dropped, NAK due              ``CNT_DROP_ERROR_STATE``
+0 <= d < W, not seen            accepted, checked, written    none
+0 <= d < W, seen, not placed    dropped, no ACK               ``CNT_DROP_DUPLICATE``
+0 <= d < W, placed              dropped, ACK due              ``CNT_DROP_DUPLICATE``
+-W <= d < 0                     dropped, ACK due              ``CNT_DROP_DUPLICATE``
+W <= d                          too new, dropped, ACK due     ``CNT_DROP_TOO_NEW``
+d < -W                          stale, dropped, ACK due       ``CNT_DROP_STALE``
+==============================  ============================  ==========================
 
 An accepted packet is checked before it is written. Its header is invalid when
 any of these holds: the offset is not a multiple of 1,024; the offset is zero
