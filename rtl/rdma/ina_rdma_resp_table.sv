@@ -2,7 +2,8 @@
 // The part that ACKs are built from sits in flops and the per-PSN tracking bits
 // in a RAM. S1 reads both, S3 writes both, and S3's state is forwarded to the
 // two reads it overtakes: the one S1 makes in the same cycle as the write, and
-// the one that S2 holds. The ACK port reads the flops before S3's write.
+// the one that S2 holds. Both forward selects are registered, so S2 sees one
+// three-way choice per bit, and the ACK port reads the flops before S3's write.
 module ina_rdma_resp_table
   import ina_rdma_pkg::*;
   import ina_rdma_resp_pkg::*;
@@ -13,9 +14,12 @@ module ina_rdma_resp_table
     input  logic                              read_valid,
     input  logic                [   QP_W-1:0] read_qp,
     // S2 view of the state
+    input  logic                              decide_valid,
     input  logic                [   QP_W-1:0] decide_qp,
     output resp_state_t                       decide_state,
     output logic                [  MSN_W-1:0] decide_msn,
+    output logic                              decide_forward,
+    output logic                              decide_capture,
     // S3 write
     input  logic                              write_valid,
     input  logic                [   QP_W-1:0] write_qp,
@@ -36,17 +40,22 @@ module ina_rdma_resp_table
   localparam int unsigned RAM_DEPTH = 128;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned STATE_W = $bits(resp_state_t);
+  localparam int unsigned SELECT_COPIES = 32;
+  localparam int unsigned SELECT_SPAN = (STATE_W + SELECT_COPIES - 1) / SELECT_COPIES;
 
-  resp_view_t                              view_q               [NUM_QPS];
-  logic                [        MSN_W-1:0] msn_q                [NUM_QPS];
+  resp_view_t                              view_q          [NUM_QPS];
+  logic                [        MSN_W-1:0] msn_q           [NUM_QPS];
   logic                [      NUM_QPS-1:0] quiet_q;
 
   // S1 read
   logic                                    collide;
+  logic                                    follows;
   logic                                    ram_read;
   resp_view_t                              read_view_q;
-  logic                                    track_forward_q;
-  resp_track_t                             track_forward_data_q;
+  logic                [SELECT_COPIES-1:0] capture_q;
+  logic                [SELECT_COPIES-1:0] forward_q;
+  resp_state_t                             capture_state_q;
   // The RAM word is padded to whole macros
   /* verilator lint_off UNUSEDSIGNAL */
   logic                [        RAM_W-1:0] ram_read_data;
@@ -55,6 +64,10 @@ module ina_rdma_resp_table
   resp_track_t                             read_track;
   resp_state_t                             read_state;
   logic                [        MSN_W-1:0] read_msn_q;
+  logic                [      STATE_W-1:0] read_bits;
+  logic                [      STATE_W-1:0] capture_bits;
+  logic                [      STATE_W-1:0] write_bits;
+  logic                [      STATE_W-1:0] decide_bits;
 
   // S3 write
   logic                [      COUNT_W-1:0] ends_passed;
@@ -73,28 +86,35 @@ module ina_rdma_resp_table
   ina_rdma_ack_state_t                     ack_next;
   ina_rdma_ack_state_t                     ack_state_q;
 
-  // S1 read, from S3's state when S3 writes the same QP in this cycle
+  // S1 read
+  // A read of the QP that S3 writes in the same cycle skips the RAM and takes
+  // S3's state, which is captured every cycle and chosen in S2. An operation
+  // entering S2 behind one of the same QP entering S3 takes S3's state in S2.
   assign collide  = read_valid && write_valid && (write_qp == read_qp);
+  assign follows  = read_valid && decide_valid && (decide_qp == read_qp);
   assign ram_read = read_valid && !collide;
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      read_view_q <= collide ? write_state.view : view_q[read_qp];
+      read_view_q <= view_q[read_qp];
       read_msn_q  <= msn_q[read_qp];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_forward_q <= 1'b0;
-    end else if (read_valid) begin
-      track_forward_q <= collide;
-    end
+  always_ff @(posedge clk) begin
+    capture_state_q <= write_state;
   end
 
-  always_ff @(posedge clk) begin
-    if (collide) begin
-      track_forward_data_q <= write_state.track;
+  // Each copy drives one span of the state multiplexer. The block keeps the
+  // copies apart, because synthesis would otherwise join equal registers.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_q <= '0;
+      forward_q <= '0;
+    end else begin
+      capture_q <= {SELECT_COPIES{collide}};
+      forward_q <= {SELECT_COPIES{follows}};
     end
   end
 
@@ -115,12 +135,30 @@ module ina_rdma_resp_table
       .rd_data(ram_read_data)
   );
 
-  assign read_track = track_forward_q ? track_forward_data_q : resp_track_t'(ram_read_data[TRACK_W-1:0]);
+  assign read_track = resp_track_t'(ram_read_data[TRACK_W-1:0]);
   assign read_state = '{view: read_view_q, track: read_track};
 
-  // S2 decides from S3's state when S3 holds the same QP
-  assign decide_state = (write_valid && (write_qp == decide_qp)) ? write_state : read_state;
-  assign decide_msn = read_msn_q;
+  // S2 state, newest first
+  assign read_bits = read_state;
+  assign capture_bits = capture_state_q;
+  assign write_bits = write_state;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < STATE_W; bit_index++) begin
+      if (forward_q[bit_index/SELECT_SPAN]) begin
+        decide_bits[bit_index] = write_bits[bit_index];
+      end else if (capture_q[bit_index/SELECT_SPAN]) begin
+        decide_bits[bit_index] = capture_bits[bit_index];
+      end else begin
+        decide_bits[bit_index] = read_bits[bit_index];
+      end
+    end
+  end
+
+  assign decide_state   = resp_state_t'(decide_bits);
+  assign decide_msn     = read_msn_q;
+  assign decide_forward = forward_q[0];
+  assign decide_capture = capture_q[0];
 
   // S3 write of the flop part, the MSN and the quiet flag
   always_comb begin

@@ -88,6 +88,8 @@ module ina_rdma_responder
   logic                                              s2_header_invalid_q;
   logic                [      ADDR_W:0]              s2_end_addr_q;
   resp_state_t                                       s2_state;
+  logic                                              s2_forward;
+  logic                                              s2_capture;
   logic                [     MSN_W-1:0]              s2_msn_done;
   region_t                                           s2_region;
   logic                                              s2_region_ok;
@@ -256,9 +258,12 @@ module ina_rdma_responder
       .rst_n            (rst_n),
       .read_valid       (s1_valid),
       .read_qp          (s1_op.pkt.qp),
+      .decide_valid     (s2_valid_q),
       .decide_qp        (s2_op_q.pkt.qp),
       .decide_state     (s2_state),
       .decide_msn       (s2_msn_done),
+      .decide_forward   (s2_forward),
+      .decide_capture   (s2_capture),
       .write_valid      (s3_valid_q),
       .write_qp         (s3_op_q.pkt.qp),
       .write_state      (s3_state_q),

@@ -31,6 +31,8 @@ module ina_rdma_responder_chk
     input logic                                 s2_valid_q,
     input resp_op_t                             s2_op_q,
     input resp_state_t                          s2_state,
+    input logic                                 s2_forward,
+    input logic                                 s2_capture,
     input resp_state_t                          s2_state_next,
     input resp_outcome_t                        s2_outcome,
     input logic                                 s2_place,
@@ -139,6 +141,17 @@ module ina_rdma_responder_chk
   ))
   else $error("responder: placement request changed while waiting");
 
+  // Registered forward selects against the compares they stand for
+  assert property (s2_valid_q |-> s2_forward == (s3_valid_q && (s3_op_q.pkt.qp == s2_op_q.pkt.qp)))
+  else $error("responder: S2 forward select wrong");
+
+  assert property (s2_valid_q |-> s2_capture == ($past(
+      s3_valid_q
+  ) && ($past(
+      s3_op_q.pkt.qp
+  ) == s2_op_q.pkt.qp)))
+  else $error("responder: S1 forward select wrong");
+
   assert property (s2_valid_q && s2_place
                    |-> (s2_state.view.mode == MODE_READY) && !(|(s2_state.track.seen & slot_onehot)))
   else $error("responder: placement request for a PSN already seen");
@@ -234,6 +247,8 @@ bind ina_rdma_responder ina_rdma_responder_chk u_responder_chk (
     .s2_valid_q             (s2_valid_q),
     .s2_op_q                (s2_op_q),
     .s2_state               (s2_state),
+    .s2_forward             (s2_forward),
+    .s2_capture             (s2_capture),
     .s2_state_next          (s2_state_next),
     .s2_outcome             (s2_outcome),
     .s2_place               (s2_place),
