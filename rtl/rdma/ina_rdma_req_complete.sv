@@ -22,8 +22,6 @@ module ina_rdma_req_complete
     input  logic          [FLIGHT_W-1:0] in_flight_after,
     input  req_mode_e                    mode_after,
     input  logic          [  READ_W-1:0] reads_returned,
-    input  logic                         mark_set,
-    input  logic          [SQ_IDX_W-1:0] mark_slot,
     input  logic          [ WR_ID_W-1:0] head_wr_id,
     input  logic                         credit_free,
     output req_qp_t                      state_next,
@@ -65,15 +63,14 @@ module ina_rdma_req_complete
 
   // Read marks, open while they lie in (returned, issued]. They are tested
   // ahead of the window logic, which changes them only for operations that do
-  // not complete: a send opens the mark of its work request, and a post or a
-  // command closes marks. Every operation stores them closed once passed.
+  // not complete: a post or a command closes marks, and stage 3 opens the mark
+  // of a send's work request. Every operation stores them closed once passed.
   always_comb begin
     for (int unsigned slot = 0; slot < SQ_DEPTH; slot++) begin
       mark_gap[slot] = state_before.wr_read_mark[slot] - reads_returned;
       read_open[slot] = state_before.wr_read_open[slot] && (mark_gap[slot] != '0)
           && !mark_gap[slot][READ_W-1];
-      read_open_stored[slot] = state.wr_read_open[slot]
-          && ((mark_set && (mark_slot == SQ_IDX_W'(slot))) || read_open[slot]);
+      read_open_stored[slot] = state.wr_read_open[slot] && read_open[slot];
     end
   end
 

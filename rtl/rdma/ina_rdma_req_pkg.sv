@@ -122,18 +122,19 @@ package ina_rdma_req_pkg;
 
   // Everything stage 2 decides beside the new state
   typedef struct packed {
-    logic                 cq_due_set;
-    logic                 cq_due_clear;
-    logic                 wait_reads_set;
-    req_timer_e           timer;
-    logic                 error_entry;
-    ina_rdma_events_t     events;
-    logic                 refuse;
-    ina_rdma_cqe_status_e refuse_status;
-    logic                 post_accept;
-    logic [SQ_IDX_W-1:0]  post_slot;
-    logic [WR_ID_W-1:0]   post_wr_id;
-    req_send_t            send;
+    logic                  cq_due_set;
+    logic                  cq_due_clear;
+    logic                  wait_reads_set;
+    req_timer_e            timer;
+    logic                  error_entry;
+    ina_rdma_events_t      events;
+    logic                  refuse;
+    ina_rdma_cqe_status_e  refuse_status;
+    logic                  post_accept;
+    logic [SQ_IDX_W-1:0]   post_slot;
+    logic [WR_ID_W-1:0]    post_wr_id;
+    req_send_t             send;
+    logic [WINDOW_MAX-1:0] retransmit_pos;
   } req_decision_t;
 
   // Distance from base to a later PSN, valid when it is below 128

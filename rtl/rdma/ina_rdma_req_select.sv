@@ -27,6 +27,8 @@ module ina_rdma_req_select
     output logic                  [NUM_OPS-1:0] pick,
     output logic                                pick_valid,
     output req_op_e                             pick_kind,
+    output logic                                other_valid,
+    output req_op_e                             other_kind,
     output ina_rdma_fetch_error_t               fetch_head,
     output logic                  [   QP_W-1:0] completion_qp,
     output logic                                fetch_full
@@ -34,6 +36,7 @@ module ina_rdma_req_select
 
   localparam int unsigned SHARED = 5;
   localparam int unsigned SHARED_W = 3;
+  localparam int unsigned SHARED_POST = 3;
   localparam int unsigned SHARED_SPAN = 1 << SHARED_W;
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned FETCH_W = $bits(ina_rdma_fetch_error_t);
@@ -45,7 +48,12 @@ module ina_rdma_req_select
   // Only the five real slots can be granted
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SHARED_SPAN-1:0]              shared_grant_wide;
+  logic [SHARED_SPAN-1:0]              other_grant_wide;
+  // The post's slot of the pick without the post is never granted
+  logic [     SHARED-1:0]              other_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [SHARED_SPAN-1:0]              other_request_wide;
+  logic [    NUM_OPS-1:0]              other_pick;
   logic [   SHARED_W-1:0]              shared_last_q;
   logic                                shared_any;
 
@@ -133,26 +141,37 @@ module ina_rdma_req_select
   // so that the sum cannot wrap
   assign shared_request_wide = {{(SHARED_SPAN - SHARED) {1'b0}}, shared_request};
 
-  always_comb begin
-    logic [SHARED_W:0] index;
-    logic              found;
-    shared_grant_wide = '0;
-    found             = 1'b0;
+  function automatic logic [SHARED_SPAN-1:0] round_robin(input logic [SHARED_SPAN-1:0] request,
+                                                         input logic [SHARED_W-1:0] last);
+    logic [SHARED_SPAN-1:0] grant;
+    logic [     SHARED_W:0] index;
+    logic                   found;
+    grant = '0;
+    found = 1'b0;
     for (int unsigned step = 1; step <= SHARED; step++) begin
-      index = {1'b0, shared_last_q} + (SHARED_W + 1)'(step);
+      index = {1'b0, last} + (SHARED_W + 1)'(step);
       if (index >= (SHARED_W + 1)'(SHARED)) begin
         index = index - (SHARED_W + 1)'(SHARED);
       end
-      if (!found && shared_request_wide[index[SHARED_W-1:0]]) begin
-        shared_grant_wide[index[SHARED_W-1:0]] = 1'b1;
+      if (!found && request[index[SHARED_W-1:0]]) begin
+        grant[index[SHARED_W-1:0]] = 1'b1;
         found = 1'b1;
       end
     end
-  end
+    return grant;
+  endfunction
 
+  assign shared_grant_wide = round_robin(shared_request_wide, shared_last_q);
   assign shared_grant = shared_grant_wide[SHARED-1:0];
 
-  assign shared_any   = |shared_request;
+  // The same pick without the post, which comes late from the host port. The
+  // pick equals it whenever no post is taken, so the state read can start
+  // from it.
+  assign other_request_wide = shared_request_wide & ~(SHARED_SPAN'(1) << SHARED_POST);
+  assign other_grant_wide = round_robin(other_request_wide, shared_last_q);
+  assign other_grant = other_grant_wide[SHARED-1:0];
+
+  assign shared_any = |shared_request;
 
   // Priority: commands, then fetch errors, then the shared slots
   always_comb begin
@@ -182,13 +201,32 @@ module ina_rdma_req_select
     end
   end
 
-  assign pick_valid = |pick;
+  always_comb begin
+    other_pick = '0;
+    if (ctrl_req_cmd_valid) begin
+      other_pick[REQ_CMD] = 1'b1;
+    end else if (fetch_valid[0]) begin
+      other_pick[REQ_FETCH] = 1'b1;
+    end else begin
+      other_pick[REQ_ACK]        = other_grant[0];
+      other_pick[REQ_EXPIRY]     = other_grant[1];
+      other_pick[REQ_COMPLETION] = other_grant[2];
+      other_pick[REQ_SEND]       = other_grant[4];
+    end
+  end
+
+  assign pick_valid  = |pick;
+  assign other_valid = |other_pick;
 
   always_comb begin
-    pick_kind = REQ_CMD;
+    pick_kind  = REQ_CMD;
+    other_kind = REQ_CMD;
     for (int unsigned kind = 0; kind < NUM_OPS; kind++) begin
       if (pick[kind]) begin
         pick_kind = req_op_e'(kind);
+      end
+      if (other_pick[kind]) begin
+        other_kind = req_op_e'(kind);
       end
     end
   end

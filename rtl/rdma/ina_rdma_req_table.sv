@@ -1,4 +1,4 @@
-// Per-QP send state table in flops
+// Per-QP send state table in flops, with two read ports
 module ina_rdma_req_table
   import ina_rdma_pkg::*;
   import ina_rdma_req_pkg::*;
@@ -7,6 +7,8 @@ module ina_rdma_req_table
     input  logic                              rst_n,
     input  logic    [   QP_W-1:0]             rd_qp,
     output req_qp_t                           rd_state,
+    input  logic    [   QP_W-1:0]             rd_post_qp,
+    output req_qp_t                           rd_post_state,
     input  logic                              wr_valid,
     input  logic    [   QP_W-1:0]             wr_qp,
     input  req_qp_t                           wr_state,
@@ -28,7 +30,9 @@ module ina_rdma_req_table
   end
 
   // A read of the QP being written takes the new state, because the entry
-  // still holds the old one in that cycle
+  // still holds the old one in that cycle. Posts get a read port of their
+  // own, because their QP and valid come from the host port late in the cycle.
   assign rd_state = (wr_valid && (wr_qp == rd_qp)) ? wr_state : table_q[rd_qp];
+  assign rd_post_state = (wr_valid && (wr_qp == rd_post_qp)) ? wr_state : table_q[rd_post_qp];
 
 endmodule

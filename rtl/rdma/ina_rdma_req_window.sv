@@ -11,19 +11,20 @@ module ina_rdma_req_window
 (
     // Of the operation's fields each kind uses its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input  req_op_t                             op,
+    input  req_op_t                               op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  req_qp_t                             state,
-    output req_qp_t                             state_next,
-    output logic                 [FLIGHT_W-1:0] in_flight_after,
-    output req_mode_e                           mode_after,
-    output logic                                error_entry,
-    output req_timer_e                          timer,
-    output logic                                refuse,
-    output ina_rdma_cqe_status_e                refuse_status,
-    output logic                                post_accept,
-    output req_send_t                           send,
-    output ina_rdma_events_t                    events
+    input  req_qp_t                               state,
+    output req_qp_t                               state_next,
+    output logic                 [  FLIGHT_W-1:0] in_flight_after,
+    output req_mode_e                             mode_after,
+    output logic                                  error_entry,
+    output req_timer_e                            timer,
+    output logic                                  refuse,
+    output ina_rdma_cqe_status_e                  refuse_status,
+    output logic                                  post_accept,
+    output req_send_t                             send,
+    output logic                 [WINDOW_MAX-1:0] retransmit,
+    output ina_rdma_events_t                      events
 );
 
   localparam logic [PKT_IDX_W-1:0] FIRST_PACKET = '0;
@@ -51,6 +52,13 @@ module ina_rdma_req_window
   logic                 [     POS_W-1:0]            cum_pos;
   logic                 [    FLIGHT_W:0]            nak_reach;
   logic                                             nak_in_window;
+
+  // Counters of the state plus one. The nets are kept, so that synthesis
+  // builds each sum from the state alone and does not fold the late decision
+  // that picks it into the carry chain.
+  (* keep *)logic                 [     MSN_W-1:0]            tail_msn_plus_one;
+  (* keep *)logic                 [     PSN_W-1:0]            snd_nxt_plus_one;
+  (* keep *)logic                 [ PKT_IDX_W-1:0]            seg_packet_plus_one;
 
   // Expiry and fetch error checks
   logic                                             expiry_valid;
@@ -168,6 +176,10 @@ module ina_rdma_req_window
   assign new_ok = (state.in_flight < window_size) && (state.seg != state.tail);
   assign seg_last = (state.seg_packet == state.wr_last_packet[state.seg[SQ_IDX_W-1:0]]);
 
+  assign tail_msn_plus_one = state.tail_msn + MSN_W'(1);
+  assign snd_nxt_plus_one = state.snd_nxt + PSN_W'(1);
+  assign seg_packet_plus_one = state.seg_packet + PKT_IDX_W'(1);
+
   // Post checks
   assign sq_full = (state.tail[SQ_IDX_W-1:0] == state.head[SQ_IDX_W-1:0])
       && (state.tail[SQ_IDX_W] != state.head[SQ_IDX_W]);
@@ -186,6 +198,7 @@ module ina_rdma_req_window
     refuse_status  = CQE_REFUSED_STATE;
     post_accept    = 1'b0;
     send           = '0;
+    retransmit     = '0;
     events         = '0;
 
     case (op.kind)
@@ -237,7 +250,7 @@ module ina_rdma_req_window
         end else begin
           post_accept = 1'b1;
           state_next.tail = state.tail + SQ_PTR_W'(1);
-          state_next.tail_msn = state.tail_msn + MSN_W'(1);
+          state_next.tail_msn = tail_msn_plus_one;
           state_next.wr_last_packet[state.tail[SQ_IDX_W-1:0]] =
               PKT_IDX_W'((op.wr.length - MSG_LEN_W'(1)) >> MTU_SHIFT);
           state_next.wr_read_open[state.tail[SQ_IDX_W-1:0]] = 1'b0;
@@ -320,11 +333,7 @@ module ina_rdma_req_window
             send.again = 1'b1;
             send.offset = FLIGHT_W'(lost_index);
             send.wr = lost_wr;
-            for (int unsigned pos = 0; pos < WINDOW_MAX; pos++) begin
-              if (lost_first_abs[pos]) begin
-                state_next.psn_state[pos] = PSN_RETRANSMITTED;
-              end
-            end
+            retransmit = lost_first_abs;
           end else if (state.probe_due) begin
             send.sent = 1'b1;
             send.again = 1'b1;
@@ -338,7 +347,7 @@ module ina_rdma_req_window
             send.packet = state.seg_packet;
             state_next.psn_state[nxt_pos] = PSN_IN_FLIGHT;
             state_next.psn_wr[nxt_pos] = state.seg[SQ_IDX_W-1:0];
-            state_next.snd_nxt = state.snd_nxt + PSN_W'(1);
+            state_next.snd_nxt = snd_nxt_plus_one;
             state_next.in_flight = state.in_flight + FLIGHT_W'(1);
             if (state.seg_packet == FIRST_PACKET) begin
               state_next.wr_first_psn[state.seg[SQ_IDX_W-1:0]] = state.snd_nxt;
@@ -347,7 +356,7 @@ module ina_rdma_req_window
               state_next.seg = state.seg + SQ_PTR_W'(1);
               state_next.seg_packet = '0;
             end else begin
-              state_next.seg_packet = state.seg_packet + PKT_IDX_W'(1);
+              state_next.seg_packet = seg_packet_plus_one;
             end
             if (state.in_flight == '0) begin
               timer = TIMER_START;
@@ -357,8 +366,6 @@ module ina_rdma_req_window
         events[CNT_RETRANSMIT] = send.again;
         if (send.sent) begin
           state_next.reads_issued = state.reads_issued + READ_W'(1);
-          state_next.wr_read_open[send.wr] = 1'b1;
-          state_next.wr_read_mark[send.wr] = state.reads_issued + READ_W'(1);
         end
       end
 

@@ -61,6 +61,9 @@ module ina_rdma_requester
     output ina_rdma_events_t                    req_ctrl_events
 );
   localparam int unsigned SQ_ADDR_W = QP_W + SQ_IDX_W;
+  localparam int unsigned STATE_W = $bits(req_qp_t);
+  localparam int unsigned SELECT_COPIES = 48;
+  localparam int unsigned SELECT_SPAN = (STATE_W + SELECT_COPIES - 1) / SELECT_COPIES;
   localparam int unsigned WR_ID_ADDR_W = QP_W + SQ_IDX_W - 1;
 
   // Work request as the send-queue RAM holds it
@@ -73,69 +76,82 @@ module ina_rdma_requester
   } sq_entry_t;
 
   // Stage 1
-  logic                  [     NUM_OPS-1:0]             pick;
-  logic                                                 post_hold;
-  logic                                                 pick_valid;
-  req_op_e                                              pick_kind;
-  ina_rdma_fetch_error_t                                fetch_head;
-  logic                  [        QP_W-1:0]             completion_qp;
-  logic                                                 fetch_full;
-  logic                  [        QP_W-1:0]             qp_s1;
-  req_op_t                                              op_s1;
-  req_qp_t                                              state_s1;
-  req_ack_t                                             ack_s1;
-  logic                  [     NUM_QPS-1:0]             cq_due;
-  logic                  [     NUM_QPS-1:0][READ_W-1:0] reads_returned;
-  logic                  [     NUM_QPS-1:0][READ_W-1:0] reads_issued;
-  logic                  [    SQ_IDX_W-2:0]             even_pair_s1;
-  logic                  [WR_ID_ADDR_W-1:0]             wr_id_rd_addr_even;
-  logic                  [WR_ID_ADDR_W-1:0]             wr_id_rd_addr_odd;
+  logic                  [      NUM_OPS-1:0]             pick;
+  logic                                                  post_hold;
+  logic                                                  pick_valid;
+  req_op_e                                               pick_kind;
+  logic                                                  other_valid;
+  req_op_e                                               other_kind;
+  logic                  [         QP_W-1:0]             qp_other_s1;
+  req_qp_t                                               state_other_s1;
+  req_qp_t                                               state_post_s1;
+  ina_rdma_fetch_error_t                                 fetch_head;
+  logic                  [         QP_W-1:0]             completion_qp;
+  logic                                                  fetch_full;
+  logic                  [         QP_W-1:0]             qp_s1;
+  req_op_t                                               op_s1;
+  req_qp_t                                               state_s1;
+  req_ack_t                                              ack_s1;
+  logic                  [      NUM_QPS-1:0]             cq_due;
+  logic                  [      NUM_QPS-1:0][READ_W-1:0] reads_returned;
+  logic                  [      NUM_QPS-1:0][READ_W-1:0] reads_issued;
+  logic                  [     SQ_IDX_W-2:0]             even_pair_s1;
+  logic                  [ WR_ID_ADDR_W-1:0]             wr_id_rd_addr_even;
+  logic                  [ WR_ID_ADDR_W-1:0]             wr_id_rd_addr_odd;
   // The wr_id takes the low half of each 64-bit RAM word
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  [ WR_ID_RAM_W-1:0]             wr_id_rd_even;
-  logic                  [ WR_ID_RAM_W-1:0]             wr_id_rd_odd;
+  logic                  [  WR_ID_RAM_W-1:0]             wr_id_rd_even;
+  logic                  [  WR_ID_RAM_W-1:0]             wr_id_rd_odd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 2
-  logic                                                 valid_s2;
-  req_op_t                                              op_s2;
-  req_qp_t                                              state_read_s2;
-  req_qp_t                                              state_s2;
-  logic                                                 forward_s2;
-  logic                  [      READ_W-1:0]             reads_returned_s2;
-  req_qp_t                                              state_window_s2;
-  logic                  [    FLIGHT_W-1:0]             in_flight_after_s2;
-  req_mode_e                                            mode_after_s2;
-  req_qp_t                                              state_next_s2;
-  req_decision_t                                        decision_s2;
-  logic                  [     WR_ID_W-1:0]             head_wr_id_s2;
-  logic                                                 credit_free_s2;
-  logic                                                 cqe_valid_s2;
-  ina_rdma_cqe_t                                        cqe_s2;
-  ina_rdma_cqe_t                                        refusal_s2;
-  logic                                                 wr_id_wr_even;
-  logic                                                 wr_id_wr_odd;
-  logic                  [WR_ID_ADDR_W-1:0]             wr_id_wr_addr;
-  logic                  [ WR_ID_RAM_W-1:0]             wr_id_wr_data;
-  logic                  [   SQ_ADDR_W-1:0]             sq_wr_addr;
-  sq_entry_t                                            sq_wr_entry;
+  logic                                                  valid_s2;
+  req_op_t                                               op_s2;
+  req_qp_t                                               state_read_s2;
+  req_qp_t                                               state_s2;
+  logic                                                  forward_s2;
+  req_op_e                                               kind_window_s2;
+  req_op_e                                               kind_complete_s2;
+  req_op_t                                               op_window_s2;
+  logic                  [SELECT_COPIES-1:0]             forward_copies_s2;
+  logic                  [      STATE_W-1:0]             state_read_bits_s2;
+  logic                  [      STATE_W-1:0]             state_write_bits_s3;
+  logic                  [      STATE_W-1:0]             state_bits_s2;
+  logic                  [       READ_W-1:0]             reads_returned_s2;
+  req_qp_t                                               state_window_s2;
+  logic                  [     FLIGHT_W-1:0]             in_flight_after_s2;
+  req_mode_e                                             mode_after_s2;
+  req_qp_t                                               state_next_s2;
+  req_decision_t                                         decision_s2;
+  logic                  [      WR_ID_W-1:0]             head_wr_id_s2;
+  logic                                                  credit_free_s2;
+  logic                                                  cqe_valid_s2;
+  ina_rdma_cqe_t                                         cqe_s2;
+  ina_rdma_cqe_t                                         refusal_s2;
+  logic                                                  wr_id_wr_even;
+  logic                                                  wr_id_wr_odd;
+  logic                  [ WR_ID_ADDR_W-1:0]             wr_id_wr_addr;
+  logic                  [  WR_ID_RAM_W-1:0]             wr_id_wr_data;
+  logic                  [    SQ_ADDR_W-1:0]             sq_wr_addr;
+  sq_entry_t                                             sq_wr_entry;
 
   // Stage 3
-  logic                                                 valid_s3;
-  logic                  [        QP_W-1:0]             qp_s3;
-  req_op_e                                              kind_s3;
-  req_qp_t                                              state_s3;
+  logic                                                  valid_s3;
+  logic                  [         QP_W-1:0]             qp_s3;
+  req_op_e                                               kind_s3;
+  req_qp_t                                               state_s3;
+  req_qp_t                                               state_write_s3;
   // The refusal fields are used in stage 2 only
   /* verilator lint_off UNUSEDSIGNAL */
-  req_decision_t                                        decision_s3;
+  req_decision_t                                         decision_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  [      READ_W-1:0]             reads_sampled_s3;
-  logic                  [  WINDOW_MAX-1:0]             lost_s3;
-  logic                  [    FLIGHT_W-1:0]             window_size_s3;
-  logic                                                 pending_s3;
-  logic                                                 sq_rd_en;
-  logic                  [   SQ_ADDR_W-1:0]             sq_rd_addr;
-  logic                  [    SQ_RAM_W-1:0]             sq_rd_data;
+  logic                  [       READ_W-1:0]             reads_sampled_s3;
+  logic                  [   WINDOW_MAX-1:0]             lost_s3;
+  logic                  [     FLIGHT_W-1:0]             window_size_s3;
+  logic                                                  pending_s3;
+  logic                                                  sq_rd_en;
+  logic                  [    SQ_ADDR_W-1:0]             sq_rd_addr;
+  logic                  [     SQ_RAM_W-1:0]             sq_rd_data;
 
   // Pick
   // A post reserves its completion credit as it issues, and waits while
@@ -166,6 +182,8 @@ module ina_rdma_requester
       .pick         (pick),
       .pick_valid   (pick_valid),
       .pick_kind    (pick_kind),
+      .other_valid  (other_valid),
+      .other_kind   (other_kind),
       .fetch_head   (fetch_head),
       .completion_qp(completion_qp),
       .fetch_full   (fetch_full)
@@ -177,17 +195,20 @@ module ina_rdma_requester
   assign s_wr_ready              = pick[REQ_POST];
   assign req_tx_send_ready       = pick[REQ_SEND];
 
+  // QP of the pick. Every kind but the post is known early, from the pick
+  // that leaves the post out.
   always_comb begin
-    case (pick_kind)
-      REQ_CMD:        qp_s1 = ctrl_pipes_cmd.qp;
-      REQ_FETCH:      qp_s1 = fetch_head.qp;
-      REQ_ACK:        qp_s1 = rx_req_ack.qp;
-      REQ_EXPIRY:     qp_s1 = timers_req_expiry.qp;
-      REQ_COMPLETION: qp_s1 = completion_qp;
-      REQ_POST:       qp_s1 = s_wr_data.qp;
-      default:        qp_s1 = tx_req_send_qp;
+    case (other_kind)
+      REQ_CMD:        qp_other_s1 = ctrl_pipes_cmd.qp;
+      REQ_FETCH:      qp_other_s1 = fetch_head.qp;
+      REQ_ACK:        qp_other_s1 = rx_req_ack.qp;
+      REQ_EXPIRY:     qp_other_s1 = timers_req_expiry.qp;
+      REQ_COMPLETION: qp_other_s1 = completion_qp;
+      default:        qp_other_s1 = tx_req_send_qp;
     endcase
   end
+
+  assign qp_s1 = pick[REQ_POST] ? s_wr_data.qp : qp_other_s1;
 
   // ACK in window positions
   ina_rdma_req_ack u_ack (
@@ -209,21 +230,26 @@ module ina_rdma_requester
 
   // State read
   ina_rdma_req_table u_table (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rd_qp       (qp_s1),
-      .rd_state    (state_s1),
-      .wr_valid    (valid_s3),
-      .wr_qp       (qp_s3),
-      .wr_state    (state_s3),
-      .reads_issued(reads_issued)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_qp        (qp_other_s1),
+      .rd_state     (state_other_s1),
+      .rd_post_qp   (s_wr_data.qp),
+      .rd_post_state(state_post_s1),
+      .wr_valid     (valid_s3),
+      .wr_qp        (qp_s3),
+      .wr_state     (state_write_s3),
+      .reads_issued (reads_issued)
   );
 
+  assign state_s1 = pick[REQ_POST] ? state_post_s1 : state_other_s1;
+
   // wr_id of the ring head and the slot after it. Stage 2 may find the head
-  // one further on, when stage 3 completes one of the same QP.
-  assign even_pair_s1       = state_s1.head[SQ_IDX_W-1:1] + (SQ_IDX_W - 1)'(state_s1.head[0]);
-  assign wr_id_rd_addr_even = {qp_s1, even_pair_s1};
-  assign wr_id_rd_addr_odd  = {qp_s1, state_s1.head[SQ_IDX_W-1:1]};
+  // one further on, when stage 3 completes one of the same QP. A post pushes
+  // no completion of the head, so the read follows the other pick.
+  assign even_pair_s1 = state_other_s1.head[SQ_IDX_W-1:1] + (SQ_IDX_W - 1)'(state_other_s1.head[0]);
+  assign wr_id_rd_addr_even = {qp_other_s1, even_pair_s1};
+  assign wr_id_rd_addr_odd = {qp_other_s1, state_other_s1.head[SQ_IDX_W-1:1]};
 
   ina_ram_1r1w #(
       .WIDTH(WR_ID_RAM_W),
@@ -233,7 +259,7 @@ module ina_rdma_requester
       .wr_en  (wr_id_wr_even),
       .wr_addr(wr_id_wr_addr),
       .wr_data(wr_id_wr_data),
-      .rd_en  (pick_valid),
+      .rd_en  (other_valid),
       .rd_addr(wr_id_rd_addr_even),
       .rd_data(wr_id_rd_even)
   );
@@ -246,7 +272,7 @@ module ina_rdma_requester
       .wr_en  (wr_id_wr_odd),
       .wr_addr(wr_id_wr_addr),
       .wr_data(wr_id_wr_data),
-      .rd_en  (pick_valid),
+      .rd_en  (other_valid),
       .rd_addr(wr_id_rd_addr_odd),
       .rd_data(wr_id_rd_odd)
   );
@@ -260,25 +286,65 @@ module ina_rdma_requester
     end
   end
 
-  // The forward select is decided a cycle early, from the operation now in
-  // stage 2, to keep the compare off the wide state multiplexer
+  // Loaded in every cycle, because the pick is late and stage 2 looks at
+  // them only while valid_s2 is set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_s2         <= '0;
       state_read_s2 <= '0;
-      forward_s2    <= 1'b0;
-    end else if (pick_valid) begin
+    end else begin
       op_s2         <= op_s1;
       state_read_s2 <= state_s1;
-      forward_s2    <= valid_s2 && (op_s2.qp == qp_s1);
     end
   end
 
+  // The forward select is decided a cycle early, from the operation now in
+  // stage 2, to keep the compare off the wide state multiplexer. Each copy
+  // drives one span of it, and the block keeps synthesis from joining them.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_copies_s2 <= '0;
+    end else begin
+      forward_copies_s2 <= {SELECT_COPIES{valid_s2 && (op_s2.qp == qp_s1)}};
+    end
+  end
+
+  assign forward_s2 = forward_copies_s2[0];
+
+  // Copies of the kind for the window and the completion logic, which read it
+  // at many places
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_window_s2   <= REQ_CMD;
+      kind_complete_s2 <= REQ_CMD;
+    end else begin
+      kind_window_s2   <= op_s1.kind;
+      kind_complete_s2 <= op_s1.kind;
+    end
+  end
+
+  always_comb begin
+    op_window_s2      = op_s2;
+    op_window_s2.kind = kind_window_s2;
+  end
+
   // Forward from stage 3
-  assign state_s2 = forward_s2 ? state_s3 : state_read_s2;
+  assign state_read_bits_s2  = state_read_s2;
+  assign state_write_bits_s3 = state_write_s3;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < STATE_W; bit_index++) begin
+      state_bits_s2[bit_index] = forward_copies_s2[bit_index/SELECT_SPAN]
+          ? state_write_bits_s3[bit_index] : state_read_bits_s2[bit_index];
+    end
+  end
+
+  assign state_s2 = req_qp_t'(state_bits_s2);
 
   ina_rdma_req_window u_window (
-      .op             (op_s2),
+      .op             (op_window_s2),
       .state          (state_s2),
       .state_next     (state_window_s2),
       .in_flight_after(in_flight_after_s2),
@@ -289,6 +355,7 @@ module ina_rdma_requester
       .refuse_status  (decision_s2.refuse_status),
       .post_accept    (decision_s2.post_accept),
       .send           (decision_s2.send),
+      .retransmit     (decision_s2.retransmit_pos),
       .events         (decision_s2.events)
   );
 
@@ -312,15 +379,13 @@ module ina_rdma_requester
   assign credit_free_s2 = ctrl_req_credit_ok && !pick[REQ_POST];
 
   ina_rdma_req_complete u_complete (
-      .kind           (op_s2.kind),
+      .kind           (kind_complete_s2),
       .qp             (op_s2.qp),
       .state_before   (state_s2),
       .state          (state_window_s2),
       .in_flight_after(in_flight_after_s2),
       .mode_after     (mode_after_s2),
       .reads_returned (reads_returned_s2),
-      .mark_set       (decision_s2.send.sent),
-      .mark_slot      (decision_s2.send.wr),
       .head_wr_id     (head_wr_id_s2),
       .credit_free    (credit_free_s2 && valid_s2),
       .state_next     (state_next_s2),
@@ -398,12 +463,29 @@ module ina_rdma_requester
     end
   end
 
+  // A send's own table changes are made here rather than in stage 2, where
+  // they would hang off the end of the send choice: the retransmitted PSN's
+  // state, and the read mark and open bit of its work request
+  always_comb begin
+    state_write_s3 = state_s3;
+    for (int unsigned pos = 0; pos < WINDOW_MAX; pos++) begin
+      if (decision_s3.retransmit_pos[pos]) begin
+        state_write_s3.psn_state[pos] = PSN_RETRANSMITTED;
+      end
+    end
+    if (decision_s3.send.sent) begin
+      state_write_s3.wr_read_open[decision_s3.send.wr] = 1'b1;
+      state_write_s3.wr_read_mark[decision_s3.send.wr] = state_s3.reads_issued;
+    end
+  end
+
   // Pending flag for the scheduler, from the state being written
   always_comb begin
     for (int unsigned pos = 0; pos < WINDOW_MAX; pos++) begin
       logic [POS_W-1:0] offset;
       offset = POS_W'(pos) - state_s3.snd_una[POS_W-1:0];
-      lost_s3[pos] = ({1'b0, offset} < state_s3.in_flight) && (state_s3.psn_state[pos] == PSN_LOST);
+      lost_s3[pos] = ({1'b0, offset} < state_s3.in_flight)
+          && (state_write_s3.psn_state[pos] == PSN_LOST);
     end
   end
 
@@ -425,7 +507,7 @@ module ina_rdma_requester
       .wr_packet_sent        (decision_s3.send.sent),
       .reads_issued          (reads_issued),
       .pick_send             (pick[REQ_SEND]),
-      .pick_qp               (qp_s1),
+      .pick_qp               (qp_other_s1),
       .send_in_decide        (valid_s2 && (op_s2.kind == REQ_SEND)),
       .decide_qp             (op_s2.qp),
       .pick_completion       (pick[REQ_COMPLETION]),

@@ -35,7 +35,12 @@ module ina_rdma_requester_chk
     input logic                              cqe_valid_s2,
     input ina_rdma_cqe_t                     cqe_s2,
     input logic                              req_ctrl_credit_reserve,
-    input logic                              req_ctrl_credit_release
+    input logic                              req_ctrl_credit_release,
+    input logic                              other_valid,
+    input req_op_e                           other_kind,
+    input logic                              forward_s2,
+    input logic                              valid_s3,
+    input logic                [   QP_W-1:0] qp_s3
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -149,6 +154,16 @@ module ina_rdma_requester_chk
   a_post_reserves :
   assert property (post_taken |-> req_ctrl_credit_reserve);
 
+  // The state read starts from the pick without the post, so the two must
+  // agree whenever no post is taken
+  a_other_pick :
+  assert property (!pick[REQ_POST] |-> (other_valid == (pick != '0))
+                   && (!other_valid || pick[other_kind]));
+
+  // Registered forward select against the compare it stands for
+  a_forward_select :
+  assert property (valid_s2 |-> forward_s2 == (valid_s3 && (qp_s3 == op_s2.qp)));
+
   a_refusal_on_reserve :
   assert property (req_ctrl_cqe_valid && (req_ctrl_cqe.status inside {CQE_REFUSED_STATE,
       CQE_REFUSED_FULL, CQE_REFUSED_INVALID}) |-> req_ctrl_credit_release);
@@ -231,5 +246,10 @@ bind ina_rdma_requester ina_rdma_requester_chk u_requester_chk (
     .cqe_valid_s2            (cqe_valid_s2),
     .cqe_s2                  (cqe_s2),
     .req_ctrl_credit_reserve (req_ctrl_credit_reserve),
-    .req_ctrl_credit_release (req_ctrl_credit_release)
+    .req_ctrl_credit_release (req_ctrl_credit_release),
+    .other_valid             (other_valid),
+    .other_kind              (other_kind),
+    .forward_s2              (forward_s2),
+    .valid_s3                (valid_s3),
+    .qp_s3                   (qp_s3)
 );
