@@ -298,10 +298,22 @@ class ina_rdma_send_side;
   longint unsigned restart_cycle;
   longint unsigned expiry_window_end;
   longint unsigned last_sent[xpsn_t];
+  longint unsigned una_passed[xpsn_t];
   bit nak_seen;
   bit [3:0] nak_syndrome;
   xpsn_t nak_psn;
   int unsigned retry_errors;
+
+  // Probes charged to the running timer span and to the last one that may have expired
+  longint unsigned span_start;
+  int unsigned span_probes;
+  longint unsigned expired_start;
+  longint unsigned expired_end;
+  int unsigned expired_probes;
+  bit probe_waiting;
+
+  // Most expiries that one span between clears of the retry count allowed
+  longint unsigned most_expiries;
 
   // Message holding a PSN, by binary search over posting order
   function ina_rdma_message find(xpsn_t psn);
@@ -345,6 +357,12 @@ class ina_rdma_send_side;
       void'(last_sent.first(oldest));
       if (oldest >= floor) break;
       last_sent.delete(oldest);
+    end
+    while (una_passed.size() > 0) begin
+      xpsn_t oldest;
+      void'(una_passed.first(oldest));
+      if (oldest >= floor) break;
+      una_passed.delete(oldest);
     end
   endfunction
 endclass
@@ -419,6 +437,8 @@ class ina_rdma_model;
   longint unsigned retransmits_by_ack[RDMA_ENDS];
   longint unsigned retransmits_by_timer[RDMA_ENDS];
   longint unsigned retransmits_acked[RDMA_ENDS];
+  longint unsigned probes[RDMA_ENDS];
+  longint unsigned probes_held[RDMA_ENDS];
   longint unsigned lost_data[RDMA_ENDS];
 
   ina_rdma_latency post_to_header;
@@ -740,6 +760,22 @@ class ina_rdma_model;
     // Retransmission: it needs a loss mark by an ACK or a possible timer expiry
     count(side, CNT_RETRANSMIT);
     if (s.is_acked(psn)) retransmits_acked[side]++;
+
+    // Probe of a window that held ACKs have covered whole
+    if (!s.lost_mark.exists(psn) && probe_shape(s, psn, p.first_cycle)) begin
+      probes[side]++;
+      s.probe_waiting = 1'b1;
+      if (!charge_probe(s, p.first_cycle))
+        fail($sformatf(
+             "end %0d QP %0d probed with PSN %06h more often than its timer can expire (timeout %0d cycles)",
+             side,
+             qp,
+             h.psn,
+             s.timeout_cycles
+             ));
+      s.last_sent[psn] = p.first_cycle;
+      return;
+    end
     if (s.is_acked(
             psn
         ) && s.acked_cycle.exists(
@@ -776,8 +812,58 @@ class ina_rdma_model;
 
   // A restart ends a span in which the timer may have expired
   function void restart_timer(ina_rdma_send_side s, longint unsigned cycle);
-    if (cycle + timer_slack >= s.restart_cycle + timer_floor(s)) s.expiry_window_end = cycle;
+    longint unsigned span_expiries = expiries(s, s.restart_cycle, cycle);
+    if (span_expiries > s.most_expiries) s.most_expiries = span_expiries;
+    if (cycle + timer_slack >= s.restart_cycle + timer_floor(s)) begin
+      s.expiry_window_end = cycle;
+      s.expired_start = s.restart_cycle;
+      s.expired_end = cycle;
+      s.expired_probes = s.span_start == s.restart_cycle ? s.span_probes : 0;
+    end
     s.restart_cycle = cycle;
+    s.span_start = cycle;
+    s.span_probes = 0;
+  endfunction
+
+  // Expiries that a timer restarted at start can reach by a cycle. The first
+  // may fall up to a tick early and each restarts the timer.
+  function longint unsigned expiries(ina_rdma_send_side s, longint unsigned start,
+                                     longint unsigned cycle);
+    longint unsigned floor = timer_floor(s);
+    if (cycle + timer_slack < start + floor) return 0;
+    if (floor == 0) return 64'hFFFF_FFFF;
+    return 1 + (cycle + timer_slack - start - floor) / floor;
+  endfunction
+
+  // snd_una, or a PSN that it passed just before, with every later PSN
+  // acknowledged. A PSN acknowledged within a fetch of the resend may still
+  // have been chosen as lost, so only older acknowledgements make a probe.
+  function bit probe_shape(ina_rdma_send_side s, xpsn_t psn, longint unsigned cycle);
+    bit just_passed = s.una_passed.exists(psn) && cycle <= s.una_passed[psn] + fetch_margin;
+    if (!s.acked_cycle.exists(psn) || s.acked_cycle[psn] + fetch_margin + timer_slack >= cycle)
+      return 0;
+    if (psn != s.snd_una && !just_passed) return 0;
+    for (xpsn_t later = psn; later < s.snd_nxt; later++) if (!s.is_acked(later)) return 0;
+    return 1;
+  endfunction
+
+  // One probe per expiry. A probe that leaves soon after a restart may
+  // belong to the span before it, whose expiries are used up first.
+  function bit charge_probe(ina_rdma_send_side s, longint unsigned cycle);
+    bit expired_open = s.expired_end != 0 && cycle <= s.expired_end + fetch_margin;
+    if (s.span_start != s.restart_cycle) begin
+      s.span_start  = s.restart_cycle;
+      s.span_probes = 0;
+    end
+    if (expired_open && s.expired_probes < expiries(s, s.expired_start, s.expired_end)) begin
+      s.expired_probes++;
+      return 1;
+    end
+    if (s.span_probes < expiries(s, s.restart_cycle, cycle)) begin
+      s.span_probes++;
+      return 1;
+    end
+    return 0;
   endfunction
 
   // Earliest expiry after a restart, since the restart may fall late in a tick
@@ -985,7 +1071,12 @@ class ina_rdma_model;
                           longint unsigned cycle);
     xpsn_t highest = cum - 1;
     for (xpsn_t psn = s.snd_una; psn < cum; psn++) s.mark_acked(psn, cycle);
+    if (s.probe_waiting) begin
+      s.probe_waiting = 1'b0;
+      if (held) probes_held[side]++;
+    end
     if (cum > s.snd_una) begin
+      s.una_passed[s.snd_una] = cycle;
       s.snd_una = cum;
       restart_timer(s, cycle);
     end
@@ -1314,6 +1405,19 @@ class ina_rdma_model;
     end else if (s.error) begin
       want = CQE_FLUSHED;
     end else if (c.status == CQE_RETRY_EXCEEDED && !m.acked) begin
+      // ACKs that the design dropped after its error still restart the timer
+      // here, so any earlier span that was long enough also counts.
+      longint unsigned needed = longint'(s.qp_config.retry_limit) + 1;
+      longint unsigned longest = expiries(s, s.restart_cycle, cycle);
+      if (s.most_expiries > longest) longest = s.most_expiries;
+      if (longest < needed)
+        fail($sformatf(
+             "end %0d QP %0d gave up after at most %0d expiries without a clear of its retry count (retry limit %0d)",
+             side,
+             c.qp,
+             longest,
+             s.qp_config.retry_limit
+             ));
       s.error = 1'b1;
       s.retry_errors++;
       count(side, CNT_SEND_ERROR);
@@ -1481,12 +1585,13 @@ class ina_rdma_model;
     ack_to_completion.report();
     for (int e = 0; e < int'(RDMA_ENDS); e++)
     $display(
-        "end %0d: %0d data packets sent, %0d again (%0d after a loss mark, %0d after a possible expiry, %0d acknowledged before they left), %0d loss marks",
+        "end %0d: %0d data packets sent, %0d again (%0d after a loss mark, %0d after a possible expiry, %0d probes, %0d acknowledged before they left), %0d loss marks",
         e,
         count_min[e][CNT_DATA_SENT],
         count_min[e][CNT_RETRANSMIT],
         retransmits_by_ack[e],
         retransmits_by_timer[e],
+        probes[e],
         retransmits_acked[e],
         lost_data[e]
     );

@@ -258,6 +258,8 @@ class ina_rdma_tests;
       last_cycle = frame.last_cycle();
     end
     busy = real'(beats) / real'(last_cycle - first_cycle + 1);
+    ina_rdma_report::note(
+        $sformatf("tx port: %0d data beats in %0d cycles", beats, last_cycle - first_cycle + 1));
   endtask
 
   // A packet generator into end 1's receive port, host writes answered after
@@ -448,9 +450,14 @@ class ina_rdma_tests;
     env.check_end();
   endtask
 
-  // End 1's host holds its completions for several timeouts: held ACKs, no
-  // retransmission and no error, then everything completes on release
+  // End 1's host holds its completions for more expiries than the retry
+  // limit: end 0 only probes, every probe gets a held ACK and nothing fails
   task cqe_hold();
+    longint unsigned resent;
+    longint unsigned probes;
+    longint unsigned held;
+    longint unsigned errors;
+    longint unsigned limit;
     memory_timing(20, 20, 100);
     env.tick_cycles = 16;
     env.apply_settings();
@@ -461,13 +468,25 @@ class ina_rdma_tests;
     fork
       env.run_traffic(40, 400000, 1'b0);
       begin
-        cycles(5000);
+        cycles(12000);
         env.ends[1].completions.hold = 1'b0;
       end
     join
     env.check_end();
+
+    resent = env.model.count_min[0][CNT_RETRANSMIT];
+    probes = env.model.probes[0];
+    held   = env.model.probes_held[0];
+    errors = env.model.count_min[0][CNT_SEND_ERROR];
+    limit  = env.pairs[0].qp_config[0].retry_limit;
     ina_rdma_report::check(
-        env.model.count_min[0][CNT_RETRANSMIT] == 0, $sformatf(
-        "%0d retransmissions while completions were held", env.model.count_min[0][CNT_RETRANSMIT]));
+        resent == probes, $sformatf(
+        "%0d packets sent again during the hold, %0d of them probes", resent, probes));
+    ina_rdma_report::check(probes > limit, $sformatf(
+                           "%0d probes during the hold, retry limit %0d", probes, limit));
+    ina_rdma_report::check(held == probes, $sformatf(
+                           "%0d of %0d probes answered with a held ACK", held, probes));
+    ina_rdma_report::check(errors == 0, $sformatf(
+                           "end 0 entered the send error state %0d times", errors));
   endtask
 endclass
