@@ -15,7 +15,7 @@ RDMA_SIM_F := rtl/rdma_sim.f
 RDMA_TOP := ina_rdma_top
 RDMA_KNOWN := dv/rdma/tests/known_failing.list
 
-.PHONY: all lint test test-unit test-top test-rdma elab coverage model formal mutants synth pnr clean
+.PHONY: all lint test test-unit test-top test-rdma elab coverage model formal mutants synth synth-rdma pnr clean
 
 all: lint test elab
 
@@ -72,6 +72,9 @@ mutants:
 
 synth:
 	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/ina_top.sdc $(BUILD)/synth
+
+synth-rdma:
+	$(SYNTH_CMD) $(RDMA_TOP) $(RDMA_RTL_F) syn/ina_top.sdc $(BUILD)/synth
 
 # Layout unit by unit, outside CI. Sizes and floorplans are in syn/config.mk.
 PNR_UNITS ?= ina_fp32_add ina_fp32_twosum ina_ctrl ina_sched ina_ingress ina_commit \
