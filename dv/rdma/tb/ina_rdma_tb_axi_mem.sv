@@ -45,6 +45,11 @@ class ina_rdma_axi_mem;
   ina_rdma_ready_pattern wready = new();
   // Share of cycles in which a due read beat or write response is held back
   int unsigned response_gap_percent;
+  // Every slow_every-th write burst, when not zero, is answered after
+  // slow_write_latency edges instead, and holds back the responses behind it
+  int unsigned slow_every;
+  int unsigned slow_write_latency;
+  longint unsigned write_bursts;
 
   ina_rdma_axi_error errors[$];
   ina_rdma_axi_burst reads[$];
@@ -341,7 +346,10 @@ class ina_rdma_axi_mem;
                                       last, burst.data_taken, burst.beats, burst.addr));
     if (burst.data_taken == burst.beats) begin
       burst.last_data_cycle = rdma_cycle;
-      burst.due_edge = edge_count + write_latency;
+      write_bursts++;
+      if (slow_every != 0 && write_bursts % slow_every == 0)
+        burst.due_edge = edge_count + slow_write_latency;
+      else burst.due_edge = edge_count + write_latency;
       burst.resp = error_resp(1'b1, burst.addr, burst.beats);
       if (burst.resp == AXI_OKAY && store_writes)
         foreach (burst.data[b])

@@ -25,6 +25,7 @@ package ina_rdma_tb_pkg;
   `include "ina_rdma_tb_tests_model.sv"
   `include "ina_rdma_tb_env.sv"
   `include "ina_rdma_tb_tests.sv"
+  `include "ina_rdma_tb_tests_stress.sv"
   `include "ina_rdma_tb_peer.sv"
   `include "ina_rdma_tb_tests_directed.sv"
   `include "ina_rdma_tb_tests_directed_findings.sv"

@@ -108,11 +108,36 @@ module tb;
   always @(negedge clk) rdma_cycle <= rdma_cycle + 1;
 
   ina_rdma_env env;
-  ina_rdma_tests tests;
+  ina_rdma_stress_tests tests;
   string test_name;
   int unsigned seed;
   longint unsigned watchdog_limit;
   longint unsigned cycle_limit;
+
+  // Cycle budgets, about four times the cycles of a passing run. A livelock in
+  // which ACKs keep flowing never trips the handshake watchdog, so every
+  // back-to-back test needs one.
+  function automatic longint unsigned cycle_budget(string name);
+    case (name)
+      "smoke": return 15000;
+      "traffic": return 110000;
+      "chaos": return 105000;
+      "loss": return 365000;
+      "reorder": return 37000;
+      "tail_loss": return 14000;
+      "tx_rate": return 315000;
+      "rx_rate_large": return 2000000;
+      "rx_rate_small": return 325000;
+      "small_messages": return 53000;
+      "small_messages_slow": return 115000;
+      "place_slow_writes": return 305000;
+      "latency": return 46000;
+      "reset_traffic": return 54000;
+      "qp_reset": return 44000;
+      "cqe_hold": return 51000;
+      default: return DEFAULT_CYCLE_LIMIT;
+    endcase
+  endfunction
 
   task automatic finish_test();
     ina_rdma_targets::summary();
@@ -122,19 +147,24 @@ module tb;
     $finish;
   endtask
 
-  // Watchdog: a test that moves nothing for too long, or runs too long, fails
+  // Watchdog: a test that moves nothing for too long, or runs past its
+  // budget, fails. The budget is set with the test's name, before the first edge.
   initial begin
     longint unsigned last_progress;
     longint unsigned quiet_cycles;
+    string message;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = DEFAULT_WATCHDOG;
-    if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = DEFAULT_CYCLE_LIMIT;
     last_progress = 0;
     quiet_cycles  = 0;
     forever begin
       @(posedge clk);
       if (rdma_cycle >= cycle_limit) begin
-        ina_rdma_report::fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit
-                              ));
+        message = $sformatf("watchdog: test %s not done within its budget of %0d cycles", test_name,
+                            cycle_limit);
+        ina_rdma_report::fail(message);
+        // Printed again, as the report stops printing after its first failures
+        $error("%s", message);
+        if (env != null) $display("  model still waits for %0d messages", env.model.open_messages);
         finish_test();
       end
       if (rdma_progress != last_progress) begin
@@ -234,6 +264,8 @@ module tb;
     ina_rdma_end_ports ports[RDMA_ENDS];
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = cycle_budget(test_name);
+    ina_rdma_report::note($sformatf("test %s has a budget of %0d cycles", test_name, cycle_limit));
     process::self().srandom(seed);
     rdma_cycle <= 0;
 
