@@ -140,6 +140,19 @@ Tests
    * - ``small_messages``
      - 32-byte messages on 64 QPs from one instance.
      - Target: at least one data packet every four cycles.
+   * - ``small_messages_slow``
+     - 32-byte messages on 64 QPs from one instance, reads answered after
+       1,200 cycles, so that more packets wait for their payload than the
+       transmit path has descriptors (128).
+     -
+   * - ``place_slow_writes``
+     - A packet generator into one instance's receive port, 6,000 32-byte
+       messages on 60 QPs with at most eight outstanding per QP. Every 300th
+       write is answered after 3,000 cycles and the others after 100, and a
+       spare QP is set up and reset as fast as the control port allows, so
+       that more packets wait for their placed reports than placement has
+       records (64).
+     - The last ACK of every QP covers all of its packets.
    * - ``latency``
      - Forty single messages, one at a time, ACK coalescing of 1.
      - Target: the three latencies of the specification, 24 cycles each.
@@ -159,6 +172,13 @@ Tests
    * - ``random_init``
      - ``traffic`` with both instances started from a random state.
      -
+
+Every test also has a cycle budget of about four times the cycles of a passing
+run, which the testbench prints at the start, and a run that is not done
+within it fails. The watchdog for 20,000 cycles without a handshake cannot end
+a livelock in which ACKs keep flowing, but the budget does. ``rx_rate_large``
+has 2,000,000 cycles, three times its run, and the model's own tests have the
+same.
 
 Results
 -------
