@@ -307,7 +307,11 @@ these counts in ``CNT_RECV_ERROR``, sets the QP's receive error bit and raises
 the interrupt.
 
 An accepted and valid packet is marked seen and written to host memory, and is
-marked placed once every write response of its bursts has returned. Placed
+marked placed once every write response of its bursts has returned. The
+receive side keeps the immediate and length of at most eight messages of a QP
+that have not completed, indexed by MSN modulo 8, so a peer must never have
+more than eight messages of one QP outstanding. A sender built to this
+specification holds at most eight in its send queue. Placed
 packets count in ``CNT_PLACED``.
 
 ``rcv_nxt`` advances over placed PSNs in order. When it passes the last PSN of
