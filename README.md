@@ -7,7 +7,9 @@ number to the traffic manager, which replicates it. Contributions arrive on two
 256-bit AXI4-Stream lanes from the crossbar, and flows are set up and torn down
 through an APB4 port. Results are bit-exact, reproducible and within 2 ulp of
 the exact sum. The switch places eight identical instances behind its
-crossbar, and this repository is one instance.
+crossbar, and this repository is one instance. The repository also holds the
+host transport, an RDMA transport with selective retransmission for the
+workers' NICs, which is described below and has not been released yet.
 
 ```
  lane 0 ─► ingress 0 ─┐ commit requests  ┌────────────────────────┐  passes  ┌──────────────────┐
@@ -39,10 +41,15 @@ This is release 1.0 of the block. It contains:
 - the timing constraints and the layout configuration, with the results of
   synthesis, layout and the gate-level checks below.
 
-No known issue of this release corrupts data or hangs the block. The layout
-of the datapath is not finished, and some latencies exceed the specification's
-bound where slots complete faster than the single result port can send their
-results (see the known issues).
+No known issue of this release corrupts data or hangs the block. Some
+latencies exceed the specification's bound where slots complete faster than
+the single result port can send their results (see the known issues).
+
+Since the release, the egress answers the scheduler's busy queries from a
+register, so the pass choice runs from registers in the ingress and the
+egress through the scheduler to the pops, the RTL carries the style fixes of
+its review (enables, port names, named widths and the walker's state type in
+the package), and the datapath's layout passes every check.
 
 ## Features
 
@@ -85,16 +92,56 @@ error is `-0` when the sum is exact or not finite. The reference model in
 `dv/tb/` replays exactly this order with the host's single-precision
 arithmetic.
 
+## Host transport
+
+The repository also holds the host transport, `ina_rdma_top`, a top of its
+own that does not need the reduction engine. It carries reliable-connection
+RDMA WRITE and WRITE with immediate between 64 queue pairs of two hosts, with
+a selective acknowledgement in every ACK, so that the sender sends again only
+the packets that were lost. It sits in a worker's NIC between the host
+interface and the Ethernet, IP and UDP framing, which are built and parsed
+outside it.
+
+```
+ host WRs ─► requester state ──► tx scheduler ──► fetch: AXI4 read ──► tx egress ─► net TX
+ (stream)    pipeline: send       (round robin,    master, 16 KiB      (headers,    (AXIS)
+ CQEs ◄──┐   queues, PSN window,  lost first)      tx buffer           ACK/data
+         │   SACK, timers ◄── ACK queue ◄──┐                           alternation)
+         │                                 │                               ▲ ACK state
+ control ┘   net RX ─► rx: 4 whole-packet ─┴─► responder state ──► placement: AXI4 write
+ APB4, CQ    (AXIS)    buffers, checks          pipeline: classify,  master, 4 KiB split,
+                                                placed bits, rcv_nxt 64 bursts in flight
+```
+
+- 256-bit AXI4-Stream ports at 102.4 Gb/s each way, AXI4 read and write
+  masters to host memory, an APB4 control port, a work-request input and one
+  completion output.
+- 64 QPs, each with a window of 2 to 64 packets, 24-bit PSNs and MSNs,
+  messages of 32 bytes to 2 GiB in 1 KiB packets that each carry their own
+  remote address and offset.
+- Two state pipelines (requester and responder), each taking one operation a
+  cycle with a forward from its write stage, model-checked in Murphi before
+  their RTL.
+- Selective retransmission with a reorder threshold, held ACKs while the
+  receiving host's completion queue is full, probes of a held window,
+  retransmission timers with a retry limit, NAKs for region and header errors.
+- Shared completion credit, so a completion is never lost and never waits
+  inside the block. The register header is `sw/include/ina_rdma_regs.h`.
+
+The transport's interface specification, design description and protocol
+models are in `doc/rdma_*.rst`, and its design review is the second part of
+`doc/design_review.rst`.
+
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, one folder per unit, file lists `ina.f` (design) and `ina_sim.f` (macro model and bound checkers) |
-| `dv/` | testbench, reference model, tests (`dv/tests/top.list`), unit testbench of the fp32 cores, the exact-sum checker |
-| `doc/` | interface specification with the register map, microarchitecture, design review, protocol models, verification plan |
+| `rtl/` | SystemVerilog RTL, one folder per unit of the engine and `rtl/rdma/` for the transport, file lists `ina.f` and `rdma.f` (designs) and `ina_sim.f` and `rdma_sim.f` (macro model and bound checkers) |
+| `dv/` | the engine's testbench, reference model, tests (`dv/tests/top.list`), unit testbench of the fp32 cores and exact-sum checker, and under `dv/rdma/` the transport's testbench, reference model, tests (`dv/rdma/tests/top.list` and `peer.list`) and the unit testbenches of its two state pipelines |
+| `doc/` | interface specifications with the register maps, design descriptions, design review, protocol models, verification plans (the transport's files begin with `rdma_`) |
 | `formal/` | protocol models and proofs |
 | `syn/` | timing constraints and the layout configuration |
-| `sw/include/` | register header |
+| `sw/include/` | register headers `ina_regs.h` and `ina_rdma_regs.h` |
 | `tools/` | commands of the team's simulator, synthesis, router and equivalence checker, see `tools/README.rst` |
 
 ## Building and testing
@@ -105,18 +152,19 @@ The test command, which `.ci/run` calls, is
 make lint elab test formal mutants coverage
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the design with its bound
-checkers. `make elab` reads the whole design in synthesis and refuses latches,
+`make lint` runs Verilator `-Wall` and slang on both designs with their bound
+checkers. `make elab` reads both designs in synthesis and refuses latches,
 combinational loops, undriven and multiply driven nets. `make test` runs the
-unit testbench of the fp32 cores and every top-level test of
-`dv/tests/top.list` in the simulator, as many at a time as there are cores
-(`TEST_JOBS` sets another number), then checks the ill-conditioned test's
-results against exact rational sums. `make test SIM_MODE=verilator` runs the
+unit testbenches (the fp32 cores and the transport's two state pipelines),
+every top-level test of `dv/tests/top.list` in the simulator, as many at a
+time as there are cores (`TEST_JOBS` sets another number), then checks the
+ill-conditioned test's results against exact rational sums, and last the
+transport's lists (`make test-rdma`). `make test SIM_MODE=verilator` runs the
 same tests in Verilator. The build of the testbench with coverage took
-5 minutes in the last run of `.ci/run`, on 8 cores shared with a layout run. `make formal` runs the SymbiYosys proofs, `make mutants` the mutant table and
+5 minutes in the last run of `.ci/run`, on 8 cores shared with a layout run. `make formal` runs the engine's SymbiYosys proofs, `make mutants` the engine's mutant table and the rows of the transport's table whose units are listed in `dv/mutants/rdma_units.txt`, and
 `make coverage` runs the whole list in Verilator and measures line, branch and
 cover-point coverage. Outside CI, `make model` runs the Murphi protocol
-models, `make synth` synthesizes the full design for ASAP7 at 400 MHz,
+models of both blocks, `make synth` and `make synth-rdma` synthesize the engine and the transport for ASAP7 at 400 MHz,
 `make pnr` takes the units through layout, and `make gate` runs the netlist of
 `make synth` from X through the reset check and two top-level tests.
 
@@ -126,10 +174,12 @@ Every figure below was measured on the RTL of this release, the simulation
 and protocol-model figures in a working copy and the others in fresh clones
 with an empty `HOME`. `make pnr` ran on a clone whose RTL differs from the
 release only in comments, whitespace and one fp32 function that both fp32
-cores now share, which synthesizes to byte-identical netlists. Simulation
-figures come from `make test` in the simulator at 400 MHz (2.5 ns cycles),
-from the named rows of `dv/tests/top.list`, and the same rows run again in
-Verilator in `make coverage`. Latency counts from the `tlast` handshake of
+cores now share, which synthesizes to byte-identical netlists. The datapath
+was laid out from an earlier RTL, whose synthesis of the datapath gives a
+netlist byte-identical to that of the release. Simulation figures come from
+`make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
+of `dv/tests/top.list`, and the same rows run again in Verilator in
+`make coverage`. Latency counts from the `tlast` handshake of
 the completing contribution to the first result beat, with the result port
 always ready.
 
@@ -166,11 +216,11 @@ clocks, before placement). The worst path runs from the head fields of the
 two ingress lanes through the pass choice.
 
 `make pnr` lays the units out one at a time, two of them at reduced sizes (see
-`syn/README.rst`). Seven units pass every check at 400 MHz: setup and hold at the
-slow and fast corners, every net routed, no DRC violation, and the routed
-netlist proved equal to the RTL, the egress once its steps after routing had
-been run again with the supply-pin fix. The datapath did not finish detailed
-routing (see the known issues).
+`syn/README.rst`). All eight units pass every check at 400 MHz: setup and
+hold at the slow and fast corners, every net routed, no DRC violation, and the
+routed netlist proved equal to the RTL. The egress passed once its steps after
+routing had been run again with the supply-pin fix, and the datapath once they
+had been run again with the patch of short wire landings on macro pins.
 
 `make coverage` counts only passing tests and the RTL without its checkers,
 with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
@@ -180,6 +230,30 @@ an unbounded proof of the counters' clear and saturation rule, the miter
 proof of mutant m13 and a cover job. `make mutants` runs the 30 deliberate
 test bugs of `dv/mutants/mutants.tsv`, and `make model` checks the two
 protocol models.
+
+### Host transport
+
+The transport's figures come from the tests of `dv/rdma/tests/top.list` in
+the simulator (`make test`, two instances back to back or one instance
+against a packet generator), with every test of both transport lists passing
+in the simulator and in Verilator, and from synthesis of the whole
+transport (`make synth-rdma`).
+
+| Target | Limit | Measured | Target |
+|---|---|---|---|
+| Tx throughput, 64 KiB messages on 1 and on 8 QPs, reads answered after 200 cycles | 95% of cycles busy | 100.0% on both (`tx_rate`) | `make test` |
+| Rx at line rate, 1,024-byte packets, writes answered after 200 cycles, 20,000 packets | no `tready` deassertion | none (`rx_rate_large`) | `make test` |
+| Rx, 32-byte packets at one every four cycles, 20,000 packets | no `tready` deassertion | none (`rx_rate_small`) | `make test` |
+| Small messages, 32 bytes on 64 QPs | one packet every 4 cycles | one every 3.69 cycles (`small_messages`) | `make test` |
+| Post to first header beat, beyond the memory's time | 24 cycles | 16 (`latency`) | `make test` |
+| Last write response to receive completion | 24 cycles | 6 on an idle block (`latency`) | `make test` |
+| ACK `tlast` to send completion | 24 cycles | 4 (`latency`) | `make test` |
+| Selective retransmission at 1% loss each way | at most 1.2 times the lost data packets, 85% of loss-free throughput | 13 sent again for 13 lost, 98.2% (`loss`) | `make test` |
+| Reordering below the threshold | no retransmission | none for 93 and 85 reordered packets (`reorder`) | `make test` |
+| Tail loss, last packet and last ACK | one expiry | one each (`tail_loss`) | `make test` |
+| Clock | 400 MHz in ASAP7 | met in synthesis of the whole transport, +11.9 ps by the netlist timing and +77 ps by the layout estimate (385,788 cells, 89,474 registers, 57 macros) | `make synth-rdma` |
+| Mutants | 30, at most two waived | 29 killed, one waived with its reason | `make mutants` |
+| Protocol models | five minutes a model | five runs pass, the longest 121 s | `make model` |
 
 ## Known issues
 
@@ -201,15 +275,11 @@ protocol models.
   queue takes the whole burst, so the lanes never stall, and the last results
   of `burst` wait up to 487 cycles (128). No single result port of this width
   can send them faster.
-- Layout of the datapath: it met setup and hold after global routing (24 ps
-  of worst setup slack at the slow corner), but its detailed routing was
-  stopped in both runs, with 29,274 violations at best, so its timing after
-  layout is not known and the block's layout is not signed off. The egress
-  needed three runs. Its last routed cleanly in 32 rounds, and its steps after
-  routing had to be run again once the router's DEF was found to leave the
-  cells' supply pins on no net, which `make pnr` now mends. A whole run of
-  `make pnr` on the egress with that mend has not been made. `syn/README.rst`
-  gives every run.
+- Layout reruns: the egress and the datapath pass every check only after
+  their steps after detailed routing were run again on the same routed
+  layout, with the supply-pin fix and the patch of short wire landings on
+  macro pins that `make pnr` now makes. A whole run of `make pnr` on either
+  unit with those steps has not been made. `syn/README.rst` gives every run.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The full-size slot read of the commit unit
   and the datapath's read address to all of its macros are timed only in
@@ -221,6 +291,26 @@ protocol models.
   unit that uses it. It does not change behaviour.
 - The mutant rows m17 to m30 were drawn with a seed that was not recorded, so
   their draw cannot be repeated. The rows themselves are in the table.
+- Transport, not yet built for its release: the SymbiYosys proofs of its
+  window and bitmap rules, its line and branch coverage in `make coverage`,
+  its layout and its gate-level run. `make formal`, `make coverage`,
+  `make pnr` and `make gate` cover the engine only.
+- Transport timing: synthesis meets 400 MHz with 11.9 ps to spare in the
+  requester's send choice, and the transport has not been laid out, so its
+  timing after placement is not known.
+- Transport receive-completion latency under load: the 24-cycle figure from
+  the last write response is met on an idle block (6 cycles), but with data
+  arriving every cycle and write responses of 100 to 3,000 cycles
+  (`place_slow_writes`) receive completions leave up to 86 cycles after it,
+  because each pipeline operation makes at most one completion and data
+  arrivals share the operation slots. No test fails on it.
+- The references of the transport's two unit testbenches were written by the
+  authors of the RTL they check, so they are not independent of it. The
+  top-level benches are.
+- The transport's pipeline model runs only three outside inputs for both
+  pipelines together, and three PSNs per QP, so the window never fills there.
+  The message model leaves out NAKs, region errors, MSNs and QP setup and
+  reset (see the protocol models document).
 - A flow number set up again with its old start sequence can take a delayed
   packet of the old job as new. The interface specification forbids that start
   sequence, and the block cannot detect it.
