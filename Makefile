@@ -15,7 +15,7 @@ RDMA_SIM_F := rtl/rdma_sim.f
 RDMA_TOP := ina_rdma_top
 RDMA_KNOWN := dv/rdma/tests/known_failing.list
 
-.PHONY: all lint test test-unit test-top test-rdma elab coverage model formal mutants synth synth-rdma pnr clean
+.PHONY: all lint test test-unit test-top test-rdma elab coverage model formal mutants synth synth-rdma pnr place clean
 
 all: lint test elab
 
@@ -82,6 +82,13 @@ PNR_UNITS ?= ina_fp32_add ina_fp32_twosum ina_ctrl ina_sched ina_ingress ina_com
 
 pnr:
 	$(PNR_CMD) $(BUILD)/pnr $(PNR_UNITS)
+
+# Placement of the whole top with all its macros, timed at both corners with
+# placement parasitics, outside CI. UNIT names a unit instead, at full size.
+UNIT ?= $(TOP)
+
+place:
+	$(PLACE_CMD) $(BUILD)/place $(UNIT)
 
 # Gate-level runs of the netlist of make synth, outside CI
 GATE_NETLIST ?= $(BUILD)/synth/$(TOP)/$(TOP).v

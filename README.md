@@ -164,9 +164,11 @@ same tests in Verilator. The build of the testbench with coverage took
 5 minutes in the last run of `.ci/run`, on 8 cores shared with a layout run. `make formal` runs the engine's SymbiYosys proofs, `make mutants` the engine's mutant table and the rows of the transport's table whose units are listed in `dv/mutants/rdma_units.txt`, and
 `make coverage` runs the whole list in Verilator and measures line, branch and
 cover-point coverage. Outside CI, `make model` runs the Murphi protocol
-models of both blocks, `make synth` and `make synth-rdma` synthesize the engine and the transport for ASAP7 at 400 MHz,
-`make pnr` takes the units through layout, and `make gate` runs the netlist of
-`make synth` from X through the reset check and two top-level tests.
+models of both blocks, `make synth` and `make synth-rdma` synthesize the
+engine and the transport for ASAP7 at 400 MHz, `make pnr` takes the units
+through layout, `make place` places the whole engine and times it, and
+`make gate` runs the netlist of `make synth` from X through the reset check
+and two top-level tests.
 
 ## Measured results
 
@@ -221,6 +223,14 @@ hold at the slow and fast corners, every net routed, no DRC violation, and the
 routed netlist proved equal to the RTL. The egress passed once its steps after
 routing had been run again with the supply-pin fix, and the datapath once they
 had been run again with the patch of short wire landings on macro pins.
+
+`make place` places the whole design at full size, with all 290 macros but no
+clock tree or routing, and times it with wires estimated from the placement.
+In one run, in a fresh clone but with the usual `HOME`, it met setup with
+351 ps to spare at the slow corner and 941 ps at the fast one, and hold with
+73 ps and 10 ps, with ideal clocks and before hold repair (see
+`syn/README.rst`). The worst path is the commit unit's slot read into the
+sequence difference.
 
 `make coverage` counts only passing tests and the RTL without its checkers,
 with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
@@ -282,9 +292,10 @@ transport (`make synth-rdma`).
   unit with those steps has not been made. `syn/README.rst` gives every run.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The full-size slot read of the commit unit
-  and the datapath's read address to all of its macros are timed only in
-  `make synth`, with ideal clocks and no wires, because their layouts are at
-  reduced sizes.
+  and the datapath's read address to all of its macros are timed only in the
+  whole design, because their layouts are at reduced sizes: by `make synth`
+  with ideal clocks and no wires, and by `make place` with wires estimated
+  from the placement but no clock tree.
 - Style left in the RTL: the re-send queue works out its next occupancy
   beside its shift queue instead of taking it from there, because a new
   output of the shared shift queue would have to be connected in every other
