@@ -192,7 +192,7 @@ always ready.
 | Latency, both lanes saturated | 128 cycles | at most 54 cycles over 528 results of use case 1 traffic (`latency`), and at most 128 in the lockstep rows other than those in the known issues | `make test` |
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
-| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 189 ps to spare before placement, and after layout at both corners in every unit that finished (see `syn/README.rst`) | `make synth`, `make pnr` |
+| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, and after layout at both corners in every unit that finished (see `syn/README.rst`) | `make synth`, `make pnr` |
 | Line and branch coverage | 90% each, every cover point | 99.8% of lines (444 of 445), 100% of branches (518), all 218 cover-point bins | `make coverage` |
 | Proofs of the slot and window logic | two flows and four slots | nine jobs pass, every proof unbounded | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
@@ -212,10 +212,12 @@ The lockstep rows by traffic:
 | Both lanes completing two-worker slots back to back | at most 487 cycles | `burst` |
 
 `make synth` synthesizes the full design for ASAP7 at the slow corner:
-645,203 cells, 119,274 registers and 290 `fakeregfile_128x64` macros,
-170,040 um2, with 189 ps of worst setup slack in the netlist timing (ideal
-clocks, before placement). The worst path runs from the head fields of the
-two ingress lanes through the pass choice.
+645,186 cells, 119,370 registers and 290 `fakeregfile_128x64` macros,
+170,035 um2, with 195 ps of worst setup slack in the netlist timing (ideal
+clocks, before placement). The worst path runs from the APB port into an
+event counter, and the worst path between registers, with 227 ps, lies in
+the commit unit. The pass choice, which was the worst path at the release,
+now starts at registers in the ingress and the egress.
 
 `make pnr` lays the units out one at a time, two of them at reduced sizes (see
 `syn/README.rst`). All eight units pass every check at 400 MHz: setup and
