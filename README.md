@@ -172,13 +172,12 @@ and two top-level tests.
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release, the simulation
-and protocol-model figures in a working copy and the others in fresh clones
-with an empty `HOME`. `make pnr` ran on a clone whose RTL differs from the
-release only in comments, whitespace and one fp32 function that both fp32
-cores now share, which synthesizes to byte-identical netlists. The datapath
-was laid out from an earlier RTL, whose synthesis of the datapath gives a
-netlist byte-identical to that of the release. Simulation figures come from
+The engine's simulation, protocol-model, synthesis and placement figures
+below were measured on the current RTL, the simulation and model figures in a
+working copy, synthesis and placement in clones. The coverage, proof and
+mutant figures are from the release's run of `.ci/run`, and the gate-level
+figures from the release's netlist. Each layout row of `syn/README.rst` says
+which RTL it was run on. Simulation figures come from
 `make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
 of `dv/tests/top.list`, and the same rows run again in Verilator in
 `make coverage`. Latency counts from the `tlast` handshake of
@@ -192,7 +191,7 @@ always ready.
 | Latency, both lanes saturated | 128 cycles | at most 54 cycles over 528 results of use case 1 traffic (`latency`), and at most 128 in the lockstep rows other than those in the known issues | `make test` |
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
-| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, and after layout at both corners in every unit that finished (see `syn/README.rst`) | `make synth`, `make pnr` |
+| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, after placement of the whole design with 351 ps, and after layout at both corners in every unit (see `syn/README.rst`) | `make synth`, `make place`, `make pnr` |
 | Line and branch coverage | 90% each, every cover point | 99.8% of lines (444 of 445), 100% of branches (518), all 218 cover-point bins | `make coverage` |
 | Proofs of the slot and window logic | two flows and four slots | nine jobs pass, every proof unbounded | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
