@@ -174,9 +174,10 @@ and two top-level tests.
 
 The engine's simulation, protocol-model, synthesis and placement figures
 below were measured on the current RTL, the simulation and model figures in a
-working copy, synthesis and placement in clones. The coverage, proof and
-mutant figures are from the release's run of `.ci/run`, and the gate-level
-figures from the release's netlist. Each layout row of `syn/README.rst` says
+working copy, synthesis and placement in clones. The coverage, proof,
+mutant and CI figures are from one run of `.ci/run` on the current RTL in a
+fresh clone with an empty `HOME`, and the gate-level figures from the
+release's netlist. Each layout row of `syn/README.rst` says
 which RTL it was run on. Simulation figures come from
 `make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
 of `dv/tests/top.list`, and the same rows run again in Verilator in
@@ -192,12 +193,12 @@ always ready.
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
 | Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, after placement of the whole design with 351 ps, and after layout at both corners in every unit (see `syn/README.rst`) | `make synth`, `make place`, `make pnr` |
-| Line and branch coverage | 90% each, every cover point | 99.8% of lines (444 of 445), 100% of branches (518), all 218 cover-point bins | `make coverage` |
+| Line and branch coverage | 90% each, every cover point | 99.8% of lines (451 of 452), 100% of branches (524), all 218 cover-point bins | `make coverage` |
 | Proofs of the slot and window logic | two flows and four slots | nine jobs pass, every proof unbounded | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
 | Protocol models | three workers, lossy links, five minutes a model | both models pass, the longest run 142 s | `make model` |
 | Gate level | one top-level test on the synthesized netlist, every control output known after reset from X | every control output known in each of the 200 cycles after reset from X (`reset_x`), and `smoke` and `lockstep_two` bit-exact against the model | `make gate` |
-| CI time | half an hour | 22 minutes in a fresh clone with an empty `HOME`, while a layout run held six of the eight cores | `.ci/run` |
+| CI time | half an hour | 16 minutes for both blocks in a fresh clone with an empty `HOME`, while a layout run held four of the eight cores | `.ci/run` |
 
 The lockstep rows by traffic:
 
@@ -239,8 +240,9 @@ The one missed line is an event counter's saturation, which `make formal`
 proves. `make formal` runs six unbounded proofs of the slot and window logic,
 an unbounded proof of the counters' clear and saturation rule, the miter
 proof of mutant m13 and a cover job. `make mutants` runs the 30 deliberate
-test bugs of `dv/mutants/mutants.tsv`, and `make model` checks the two
-protocol models.
+test bugs of `dv/mutants/mutants.tsv` and the 30 of the transport's
+`dv/mutants/rdma_mutants.tsv`, and `make model` checks the protocol models
+of both blocks.
 
 ### Host transport
 
