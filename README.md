@@ -27,7 +27,7 @@ workers' NICs, which is described below and has not been released yet.
 
 ## Release 1.0
 
-This is release 1.0 of the block. It contains:
+Release 1.0 of the engine contains:
 
 - the RTL of every unit of the block (ingress lanes, flow table, slot
   table and pass scheduler, accumulator store, reduction datapath, result
@@ -292,7 +292,11 @@ transport (`make synth-rdma`).
   their steps after detailed routing were run again on the same routed
   layout, with the supply-pin fix and the patch of short wire landings on
   macro pins that `make pnr` now makes. A whole run of `make pnr` on either
-  unit with those steps has not been made. `syn/README.rst` gives every run.
+  unit with those steps has not been made. The egress row of
+  `syn/README.rst` is also from the release's RTL, before the egress began to
+  register its busy answers, and a layout of the current egress had not
+  finished detailed routing (8,059 violations after its third round) when
+  these figures were written. `syn/README.rst` gives every run.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The full-size slot read of the commit unit
   and the datapath's read address to all of its macros are timed only in the
