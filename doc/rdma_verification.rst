@@ -601,4 +601,12 @@ The transport's 30 deliberate test bugs are in ``dv/mutants/rdma_mutants.tsv``
 (drawn with ``draw.sh -b rdma -s 1 -n 30``, as the table's comment line
 records), with follow-up tests in ``dv/mutants/rdma_followup.tsv``.
 ``make mutants`` runs the rows of the units listed in
-``dv/mutants/rdma_units.txt``.
+``dv/mutants/rdma_units.txt``, which now holds every unit. In the run of
+``.ci/run`` 29 rows were killed by their test or follow-up test and one (m20)
+was waived: it plants a default in the receive unit's free-entry pick that
+the pick overwrites whenever a frame claims an entry, because a first payload
+beat is taken only while ``tready`` shows a free entry. A k-induction proof of
+depth 4 of that invariant on ``ina_rdma_rx`` passed, but it is not part of
+``make formal``. Four rows first survived and are now killed by the cycle
+budgets of the back-to-back tests (m06, m08) and by ``small_messages_slow``
+(m14) and ``place_slow_writes`` (m18).
