@@ -605,8 +605,9 @@ records), with follow-up tests in ``dv/mutants/rdma_followup.tsv``.
 ``.ci/run`` 29 rows were killed by their test or follow-up test and one (m20)
 was waived: it plants a default in the receive unit's free-entry pick that
 the pick overwrites whenever a frame claims an entry, because a first payload
-beat is taken only while ``tready`` shows a free entry. A k-induction proof of
-depth 4 of that invariant on ``ina_rdma_rx`` passed, but it is not part of
-``make formal``. Four rows first survived and are now killed by the cycle
+beat is taken only while ``tready`` shows a free entry. ``make formal`` proves
+that invariant on ``ina_rdma_rx`` by k-induction at depth 4
+(``formal/sby/rdma_rx_claim.sby``), and the receive checker's
+``a_write_owned_entry`` states it in simulation. Four rows first survived and are now killed by the cycle
 budgets of the back-to-back tests (m06, m08) and by ``small_messages_slow``
 (m14) and ``place_slow_writes`` (m18).

@@ -194,7 +194,7 @@ always ready.
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
 | Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, after placement of the whole design with 351 ps, and after layout at both corners in every unit (see `syn/README.rst`) | `make synth`, `make place`, `make pnr` |
 | Line and branch coverage | 90% each, every cover point | 99.8% of lines (451 of 452), 100% of branches (524), all 218 cover-point bins | `make coverage` |
-| Proofs of the slot and window logic | two flows and four slots | nine jobs pass, every proof unbounded | `make formal` |
+| Proofs of the slot and window logic | two flows and four slots | the engine's nine jobs pass, every proof unbounded | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
 | Protocol models | three workers, lossy links, five minutes a model | both models pass, the longest run 142 s | `make model` |
 | Gate level | one top-level test on the synthesized netlist, every control output known after reset from X | every control output known in each of the 200 cycles after reset from X (`reset_x`), and `smoke` and `lockstep_two` bit-exact against the model | `make gate` |
@@ -239,7 +239,9 @@ with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
 The one missed line is an event counter's saturation, which `make formal`
 proves. `make formal` runs six unbounded proofs of the slot and window logic,
 an unbounded proof of the counters' clear and saturation rule, the miter
-proof of mutant m13 and a cover job. `make mutants` runs the 30 deliberate
+proof of mutant m13 and a cover job, and for the transport one unbounded
+proof that the receive unit claims a buffer entry only while one is free.
+`make mutants` runs the 30 deliberate
 test bugs of `dv/mutants/mutants.tsv` and the 30 of the transport's
 `dv/mutants/rdma_mutants.tsv`, and `make model` checks the protocol models
 of both blocks.
