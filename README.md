@@ -172,12 +172,11 @@ and two top-level tests.
 
 ## Measured results
 
-The engine's simulation, protocol-model, synthesis and placement figures
-below were measured on the current RTL, the simulation and model figures in a
-working copy, synthesis and placement in clones. The coverage, proof,
-mutant and CI figures are from one run of `.ci/run` on the current RTL in a
-fresh clone with an empty `HOME`, and the gate-level figures from the
-release's netlist. Each layout row of `syn/README.rst` says
+The engine's simulation, protocol-model, synthesis, gate-level and placement
+figures below were measured on the current RTL, the simulation, model,
+synthesis and gate-level figures in a working copy and placement in a clone.
+The coverage, proof, mutant and CI figures are from one run of `.ci/run` on
+the current RTL in a fresh clone with an empty `HOME`. Each layout row of `syn/README.rst` says
 which RTL it was run on. Simulation figures come from
 `make test` in the simulator at 400 MHz (2.5 ns cycles), from the named rows
 of `dv/tests/top.list`, and the same rows run again in Verilator in
