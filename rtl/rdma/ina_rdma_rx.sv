@@ -54,20 +54,6 @@ module ina_rdma_rx
     logic [PKT_BEATS_W-1:0] last_beat;
   } frame_info_t;
 
-  // Data header fields kept for the responder
-  typedef struct packed {
-    logic [IMM_W-1:0]     immediate;
-    logic [MSG_LEN_W-1:0] msg_length;
-    logic [PAY_LEN_W-1:0] pay_length;
-    logic [OFFSET_W-1:0]  offset;
-    logic [ADDR_W-1:0]    remote_addr;
-    logic [MSN_W-1:0]     msn;
-    logic [PSN_W-1:0]     psn;
-    logic                 ack_req;
-    ina_rdma_opcode_e     opcode;
-    logic [QP_W-1:0]      qp;
-  } pkt_header_t;
-
   typedef struct packed {
     logic unknown_qp;
     logic malformed;
@@ -83,7 +69,7 @@ module ina_rdma_rx
   ina_rdma_ack_hdr_t                                   beat_ack_header;
   /* verilator lint_on UNUSEDSIGNAL */
   frame_info_t                                         beat_info;
-  pkt_header_t                                         beat_pkt_header;
+  ina_rdma_rx_pkt_t                                    beat_pkt_header;
   ina_rdma_ack_t                                       beat_ack;
 
   // Frame state
@@ -96,7 +82,7 @@ module ina_rdma_rx
   logic               [    PKT_BEATS_W-1:0]            rx_beat_d;
   logic               [    PKT_BEATS_W-1:0]            rx_next_beat;
   frame_info_t                                         rx_info_q;
-  pkt_header_t                                         rx_header_q;
+  ina_rdma_rx_pkt_t                                    rx_header_q;
   logic               [     RX_ENTRY_W-1:0]            rx_entry_q;
   logic               [     RX_ENTRY_W-1:0]            rx_fill_entry;
   logic                                                rx_ready_q;
@@ -170,6 +156,7 @@ module ina_rdma_rx
     beat_pkt_header.ack_req     = beat_data_header.ack_req;
     beat_pkt_header.opcode      = beat_data_header.opcode;
     beat_pkt_header.qp          = beat_data_header.dest_qpn[QP_W-1:0];
+    beat_pkt_header.entry       = '0;
   end
 
   always_comb begin
@@ -369,18 +356,10 @@ module ina_rdma_rx
   assign pkt_push         = rx_end && check_good && check_info.is_data;
   assign pkt_pop          = resp_rx_pkt_ready && pkt_valid_q[0];
 
+  // The entry is known only once the first payload beat has claimed one
   always_comb begin
-    pkt_push_data.immediate   = rx_header_q.immediate;
-    pkt_push_data.msg_length  = rx_header_q.msg_length;
-    pkt_push_data.pay_length  = rx_header_q.pay_length;
-    pkt_push_data.offset      = rx_header_q.offset;
-    pkt_push_data.remote_addr = rx_header_q.remote_addr;
-    pkt_push_data.msn         = rx_header_q.msn;
-    pkt_push_data.psn         = rx_header_q.psn;
-    pkt_push_data.ack_req     = rx_header_q.ack_req;
-    pkt_push_data.opcode      = rx_header_q.opcode;
-    pkt_push_data.qp          = rx_header_q.qp;
-    pkt_push_data.entry       = rx_fill_entry;
+    pkt_push_data       = rx_header_q;
+    pkt_push_data.entry = rx_fill_entry;
   end
 
   ina_shift_queue #(
