@@ -12,6 +12,11 @@ foreach corner $::env(CORNERS) {
 }
 close $channel
 
+# Recovery and removal of every reset pin, which the constraints restored at
+# clock tree synthesis
+source [file join [file dirname [info script]] reset_pins.tcl]
+report_reset_timing $::env(REPORTS_DIR)/6_reset.rpt
+
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 3 -digits 1 \
     > $::env(REPORTS_DIR)/6_paths_max_$corner.rpt

@@ -13,9 +13,6 @@ set port_load 2.0
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Ports
-# The reset port gets delays too, so that no port is left unconstrained, but
-# its paths are cut below.
-set reset_port [get_ports rst_n]
 set inputs [all_inputs -no_clocks]
 
 set_input_delay -max $input_delay_max -clock clk $inputs
@@ -27,15 +24,20 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load $port_load [all_outputs]
 
 # Reset
-# rst_n is asserted asynchronously and released through the two-flop reset
-# synchronizer, so no path from the port is timed. A unit synthesized as its
-# own top takes rst_n straight to its registers and is not timed there either.
-set_false_path -from $reset_port
+# A top takes rst_n asynchronously into the two registers of its reset
+# synchronizer, so those paths are cut. Every other register is reset from the
+# synchronizer's output, a register on clk. A unit run as its own top has no
+# synchronizer, and the port delays of rst_n stand in for that register.
+set reset_port [get_ports rst_n]
+set reset_sync_cells [get_cells -quiet -hierarchical u_reset_sync*]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from $reset_port -to $reset_sync_cells
+}
 
-# The synchronized reset reaches every register as one unbuffered net until
-# placement builds its buffer tree, so its recovery and removal checks would
-# only measure that missing tree. We cut them here and the layout restores
-# them after placement (syn/reset_timing.tcl).
+# Until placement buffers it, the reset is one net to every register, so its
+# recovery and removal checks would only measure that missing tree. We cut
+# them here, and the layout restores them once the net is buffered
+# (reset_timing.tcl).
 set reset_pins [all_registers -async_pins]
 if {[llength $reset_pins] > 0} {
   set_false_path -to $reset_pins

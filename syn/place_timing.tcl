@@ -1,8 +1,14 @@
 # Setup and hold of a placed top at each corner, with wires estimated from placement
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] reset_pins.tcl]
+
 load_design 3_place.odb 3_place.sdc
 estimate_parasitics -placement
+
+# Placement has buffered the reset net, so its recovery and removal checks are
+# timed from here on.
+restore_reset_timing
 
 set reports $::env(REPORTS_DIR)
 
@@ -64,6 +70,8 @@ foreach corner $::env(CORNERS) {
     [total_negative_slack -min -corner $corner]]
 }
 close $channel
+
+report_reset_timing $reports/3_place_reset.rpt
 
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
