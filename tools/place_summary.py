@@ -3,7 +3,7 @@
 
 Usage: place_summary.py UNIT WORK_DIR SUMMARY_FILE
 Exits 1 unless the placement is legal and the top meets setup and hold at
-both corners. A report that is missing, empty or holds a line that is not
+both corners, with recovery and removal timed on every reset pin. A report that is missing, empty or holds a line that is not
 understood is a failure, and so is a corner that a report leaves out.
 """
 
@@ -15,6 +15,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = (("max", "setup"), ("min", "hold"))
 CORNER_HEADER = ["corner", "setup_ws", "setup_tns", "hold_ws", "hold_tns"]
+RESET_HEADER = ["corner", "recovery_timed", "recovery_ws", "removal_timed", "removal_ws"]
 PAIR_HEADER = ["pair", "worst_ps", "paths", "failing"]
 DESIGN_KEYS = ("die_um", "core_um2", "cells", "cell_um2", "macros", "macro_um2")
 
@@ -121,6 +122,46 @@ def corner_slacks(checks, reports):
     return slacks
 
 
+def reset_timing(checks, path):
+    """Recovery and removal of the reset pins at each corner.
+
+    Every reset pin must have a timed recovery and removal path at every
+    corner, and a run that finds no reset pin at all fails too.
+    """
+    text = checks.read(path, "reset timing")
+    if text is None:
+        return {}
+    lines = [line for line in text.splitlines() if line.strip()]
+    count = re.fullmatch(r"reset_pins (\d+)", lines[0].strip())
+    if not count or len(lines) < 2 or lines[1].split() != RESET_HEADER:
+        checks.fail(f"reset timing: {path} does not start with its header")
+        return {}
+    pins = int(count.group(1))
+    if pins == 0:
+        checks.fail(f"reset timing: {path} finds no reset pin")
+    slacks = {}
+    for line in lines[2:]:
+        words = line.split()
+        try:
+            timed = [int(words[1]), int(words[3])]
+            worst = [None if w == "-" else float(w) for w in (words[2], words[4])]
+        except (ValueError, IndexError):
+            timed = None
+        if timed is None or len(words) != len(RESET_HEADER) or words[0] in slacks:
+            checks.fail(f"reset timing: line not understood in {path}: {line.strip()}")
+            continue
+        for name, number, slack in zip(("recovery", "removal"), timed, worst):
+            if number != pins or (number and slack is None):
+                checks.fail(f"reset timing: {name} timed on {number} of {pins} reset pins "
+                            f"at corner {words[0]}")
+            elif slack is not None and slack < 0:
+                checks.fail(f"reset timing: {name} {slack:.1f} ps at corner {words[0]}")
+        slacks[words[0]] = worst
+    for corner in CORNERS:
+        if corner not in slacks:
+            checks.fail(f"reset timing: no figures for corner {corner} in {path}")
+    return slacks
+
 def unit_pairs(checks, path):
     """Pair table and the worst path of each pair from one pair report."""
     text = checks.read(path, "unit pairs")
@@ -208,6 +249,7 @@ def main():
     synth_cells = synth_counts(checks, work)
     figures = design(checks, reports)
     slacks = corner_slacks(checks, reports)
+    resets = reset_timing(checks, reports / "3_place_reset.rpt")
     placement_check(checks, reports)
     pair_reports = {}
     for corner in CORNERS:
@@ -237,6 +279,12 @@ def main():
     for corner in CORNERS:
         if corner in slacks:
             lines.append(f"{corner:>10} " + " ".join(f"{v:10.1f}" for v in slacks[corner]))
+    lines.append("")
+    lines.append(f"{'corner':>10} {'recovery_ws':>12} {'removal_ws':>12}")
+    for corner in CORNERS:
+        if corner in resets:
+            lines.append(f"{corner:>10} " + " ".join(
+                f"{'-' if v is None else f'{v:.1f}':>12}" for v in resets[corner]))
     lines.append("")
     lines.append("Clocks are ideal (no clock tree yet) and hold has not been repaired, so "
                  "hold slack is that of an ideal clock.")

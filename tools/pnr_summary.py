@@ -4,7 +4,7 @@
 Usage: pnr_summary.py UNIT WORK_DIR SUMMARY_FILE
 Exits 1 unless every net of the unit is routed with no DRC violation, by the
 router and by the check of the finished layout, the unit meets setup and hold
-at both corners, and its routed netlist is proved equal to the RTL. A report
+at both corners with recovery and removal timed on every reset pin, and its routed netlist is proved equal to the RTL. A report
 that is missing, empty or holds a line that is not understood is a failure,
 and so is a corner or a field that a report leaves out. Every reason is
 printed and kept under the unit's line in the summary.
@@ -18,6 +18,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CORNER_HEADER = ["corner", "setup_ws", "setup_tns", "hold_ws", "hold_tns"]
+RESET_HEADER = ["corner", "recovery_timed", "recovery_ws", "removal_timed", "removal_ws"]
 
 # Slack that OpenROAD gives when no path is timed
 UNTIMED_SLACK = 1e29
@@ -32,6 +33,10 @@ COLUMNS = [
     ("bc_wns", 8),
     ("bc_tns", 9),
     ("hold_ws", 8),
+    ("wc_rec", 8),
+    ("bc_rec", 8),
+    ("wc_rem", 8),
+    ("bc_rem", 8),
     ("open", 5),
     ("drc", 6),
     ("check", 6),
@@ -128,6 +133,46 @@ def corner_slacks(checks, reports):
             checks.fail(f"corner slack: unexpected corner {corner} in {path}")
     return slacks
 
+
+def reset_timing(checks, path):
+    """Recovery and removal of the reset pins at each corner.
+
+    Every reset pin must have a timed recovery and removal path at every
+    corner, and a run that finds no reset pin at all fails too.
+    """
+    text = checks.read(path, "reset timing")
+    if text is None:
+        return {}
+    lines = [line for line in text.splitlines() if line.strip()]
+    count = re.fullmatch(r"reset_pins (\d+)", lines[0].strip())
+    if not count or len(lines) < 2 or lines[1].split() != RESET_HEADER:
+        checks.fail(f"reset timing: {path} does not start with its header")
+        return {}
+    pins = int(count.group(1))
+    if pins == 0:
+        checks.fail(f"reset timing: {path} finds no reset pin")
+    slacks = {}
+    for line in lines[2:]:
+        words = line.split()
+        try:
+            timed = [int(words[1]), int(words[3])]
+            worst = [None if w == "-" else float(w) for w in (words[2], words[4])]
+        except (ValueError, IndexError):
+            timed = None
+        if timed is None or len(words) != len(RESET_HEADER) or words[0] in slacks:
+            checks.fail(f"reset timing: line not understood in {path}: {line.strip()}")
+            continue
+        for name, number, slack in zip(("recovery", "removal"), timed, worst):
+            if number != pins or (number and slack is None):
+                checks.fail(f"reset timing: {name} timed on {number} of {pins} reset pins "
+                            f"at corner {words[0]}")
+            elif slack is not None and slack < 0:
+                checks.fail(f"reset timing: {name} {slack:.1f} ps at corner {words[0]}")
+        slacks[words[0]] = worst
+    for corner in CORNERS:
+        if corner not in slacks:
+            checks.fail(f"reset timing: no figures for corner {corner} in {path}")
+    return slacks
 
 def violation_count(checks, path, what):
     """Violations in a DRC report. An empty report is a clean one, a missing one is not."""
@@ -231,6 +276,7 @@ def main():
     cells, macros = cell_counts(checks, work)
     die = die_size(checks, logs)
     slacks = corner_slacks(checks, reports)
+    resets = reset_timing(checks, reports / "6_reset.rpt")
     drc = route_drc_count(checks, logs, reports)
     check = violation_count(checks, reports / "6_drc.rpt", "final DRC")
     final_check_log(checks, logs, check)
@@ -265,7 +311,10 @@ def main():
     values = [unit, show(cells), show(macros), show(die),
               show(wc[0] if wc else None), show(wc[1] if wc else None),
               show(bc[0] if bc else None), show(bc[1] if bc else None),
-              show(hold), show(unrouted), show(drc), show(check),
+              show(hold),
+              *(show(resets.get(corner, [None, None])[index]) for index in (0, 1)
+                for corner in CORNERS),
+              show(unrouted), show(drc), show(check),
               show(eq.split()[0] if eq else None), f"{minutes:.1f}",
               "pass" if closed else "FAIL"]
     lines = []
