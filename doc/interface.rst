@@ -176,8 +176,14 @@ counted once.
 
 Each lane holds up to four frames. ``tready`` is high while a frame is being
 received, and between frames whenever a buffer entry is free. It falls only
-when all four entries hold good frames that their pass has not yet read, which
-does not happen at line rate when the result port is ready.
+when all four entries hold good frames that their pass has not yet read. The
+completing pass of a slot, which applies its last contribution, waits while a
+result or re-send of another generation of the slot is queued or being sent,
+and this is how a stalled result port holds up the lanes. With the result port
+ready, ``tready`` does not fall at line rate in loss-free traffic. It can fall
+for a few tens of cycles while a teardown's abort passes run, because they go
+ahead of the frames waiting in the lanes, and while a completing pass waits for
+a queued re-send of its slot's previous generation.
 
 Flows, windows and slots
 ------------------------
@@ -303,6 +309,14 @@ quiet NaN ``0x7FC00000``, and the result's invalid flag is set when any of its
 64 elements is NaN. Because ``-0`` is the identity, a sum of ``-0``
 contributions is ``-0``, and a sum that mixes ``+0`` and ``-0`` is ``+0``.
 
+The result is within 2 ulp of the exact sum as long as no partial sum
+overflows and the condition number of the sum (the sum of the magnitudes of
+the contributions divided by the magnitude of their sum) is at most 1e3, the
+largest that the ill-conditioned test checks against exact sums. A partial sum
+that overflows makes the result infinite or NaN even where the exact sum is
+finite. Heavier cancellation can leave no correct bit in the result, and no
+flag shows it.
+
 Result packets
 --------------
 
@@ -339,9 +353,10 @@ packets follow each other without gaps when the next one is ready to start.
      - The group mask for a result or a re-send, the contributors for an
        aborted result
 
-``tdest`` carries the flow's multicast group tag for results and aborted
-results, and the retransmitting worker's rank for a re-send. A re-send repeats
-the stored result with its invalid flag.
+``kind``, ``flow``, ``seq``, ``bitmap`` and ``tdest`` hold the same value on
+every beat of a packet. ``tdest`` carries the flow's multicast group tag for
+results and aborted results, and the retransmitting worker's rank for a
+re-send. A re-send repeats the stored result with its invalid flag.
 
 Each completed slot generation produces exactly one result. Results of
 different slots may leave in any order. Results and re-sends share the port
@@ -351,8 +366,8 @@ re-send of the same result is free, so a re-send can leave before the
 multicast result that it repeats.
 
 The slot's stored result stays in the result memory until the next generation
-of the slot completes, which cannot happen before every worker has sent the
-next generation and so has received the result.
+of the slot completes, and the completing pass of that generation waits until
+every queued re-send of the stored result has left the port.
 
 Flow setup and teardown
 -----------------------
@@ -363,11 +378,12 @@ state, and commits after it see the new one. We count cycles from the access
 phase of the ``CMD`` write as cycle 0. A frame whose ``tlast`` handshake falls
 in cycle 1 or earlier is committed before the op, and one whose handshake falls
 in cycle 2 or later is committed after it. A lane 1 frame that ends in the same
-cycle as a lane 0 frame commits one cycle later, so it comes before the op only
-up to cycle 0. For example, a teardown written in cycle 0 still applies a frame
-of the flow that ends on lane 0 in cycle 1, and drops as inactive one that ends
-in cycle 2, or one that ends on lane 1 in cycle 1 together with a lane 0 frame.
-A refused op changes no flow state.
+cycle as a good lane 0 frame commits one cycle later, so it comes before the op
+only up to cycle 0. A lane 0 frame that is dropped at ``tlast`` does not delay
+it. For example, a teardown written in cycle 0 still applies a frame of the
+flow that ends on lane 0 in cycle 1, and drops as inactive one that ends in
+cycle 2, or one that ends on lane 1 in cycle 1 together with a good lane 0
+frame. A refused op changes no flow state.
 
 Setup checks the staged configuration and either activates the flow, with all
 its slots fresh, or refuses it with an error status and the error interrupt.

@@ -459,6 +459,8 @@ Code    Status                    Meaning
 8       ``CQE_REFUSED_INVALID``   Length or address not allowed
 ======  ========================  ==============================================
 
+A receive completion always has status ``CQE_OK``.
+
 Send and receive completions share one output queue of 16 entries, whose free
 entries are the completion credits. A completion takes its credit when the
 block decides it, so completions are never lost and never wait inside the
@@ -498,9 +500,9 @@ bits clear when the reset is done.
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned offsets of the APB4 port. The
-byte strobes select the bytes that a write changes, and a write to ``CMD``
-takes the bytes that it leaves out as zero. A
+Registers are 32 bits wide at 4-byte aligned offsets of the APB4 port, and
+``paddr[1:0]`` is ignored. The byte strobes select the bytes that a write
+changes, and a write to ``CMD`` takes the bytes that it leaves out as zero. A
 read of an unmapped offset returns zero, and a write to one is ignored. Neither
 raises ``pslverr``. Every access completes in the cycle after its setup phase
 (``pready`` high in the first access cycle).
@@ -572,7 +574,8 @@ raises ``pslverr``. Every access completes in the cycle after its setup phase
    * - 0x044
      - ``CMD_STATUS``
      - RO
-     - busy [0], op [4], QP [13:8], status [18:16] (0 OK, 1 ERR_STATE, 2 ERR_WINDOW)
+     - busy [0], op [4], QP [13:8], status [18:16] (0 OK, 1 ERR_STATE,
+       2 ERR_WINDOW), which reads 0 while busy is set
    * - 0x050, 0x054
      - ``QP_READY_LO``, ``QP_READY_HI``
      - RO

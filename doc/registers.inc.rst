@@ -347,13 +347,13 @@ Counters
 
 The counters count frames dropped by reason and packets sent by kind. Each is
 32 bits wide, counts up from zero after reset and stops at 0xFFFFFFFF until it
-is cleared. Writing a one to bit *n* of ``CNT_CLEAR`` clears counter *n*,
-which is at offset 0x100 + 4 *n*. Only strobed bytes take effect, so a write
-of 0xFFF with all strobes clears every counter. A frame dropped as bad or
-malformed is counted from its ``tlast`` handshake, however many beats it has.
-A read includes an event when its setup phase comes at least three cycles
+is cleared. Writing a one to bit *n* of ``CNT_CLEAR`` clears counter *n*, which
+is at offset 0x100 + 4 *n*. Only strobed bytes take effect, so a write of 0xFFF
+with all strobes clears every counter. A frame dropped as bad or malformed is
+counted from its ``tlast`` handshake, however many beats it has. A read
+includes an event exactly when its setup phase comes at least three cycles
 after the ``tlast`` handshake of such a frame, seven cycles after that of a
-frame dropped at commit (eight on lane 1 when both lanes end a frame in the
+frame dropped at commit (eight on lane 1 when a good lane 0 frame ends in the
 same cycle), or two cycles after the last beat of a sent packet. Tests that
 compare counters should therefore read them once the traffic has settled.
 
@@ -485,9 +485,8 @@ in the same cycle. The outcome of each is fixed.
        the setup's check (cycle 2)
      - The setup sees the drain finished only if the draining bit already
        reads clear in cycle 2, and is refused with busy or overlap otherwise.
-       A drain that would finish in the check cycle of any op waits one
-       cycle, so its draining bit clears and ``teardown_done`` is set one
-       cycle later.
+       A draining bit that would first read clear in cycle 3 of any op first
+       reads clear in cycle 4, and ``teardown_done`` is set one cycle later.
    * - Reset asserted during a transfer
      - The transfer is abandoned without effect and ``pready`` stays low.
    * - A transfer whose setup phase falls in reset and whose access phase

@@ -5,8 +5,10 @@ switch. It sums fp32 gradient contributions for allreduce groups of up to 64
 workers across 64 concurrent flows, and sends one rounded result per sequence
 number to the traffic manager, which replicates it. Contributions arrive on two
 256-bit AXI4-Stream lanes from the crossbar, and flows are set up and torn down
-through an APB4 port. Results are bit-exact, reproducible and within 2 ulp of
-the exact sum. The switch places eight identical instances behind its
+through an APB4 port. Results are bit-exact and reproducible, and within 2 ulp
+of the exact sum while no partial sum overflows and the sum's condition number
+stays within the bound that the interface specification gives under
+Summation. The switch places eight identical instances behind its
 crossbar, and this repository is one instance. The repository also holds the
 host transport, an RDMA transport with selective retransmission for the
 workers' NICs, which is described below and has not been released yet.
