@@ -1,14 +1,13 @@
-# Setup and hold of a placed top at each corner, with wires estimated from placement
+# Timing of a top after clock tree synthesis, with wires estimated from placement
 
 source $::env(SCRIPTS_DIR)/load.tcl
 source [file join [file dirname [info script]] reset_pins.tcl]
 
-load_design 3_place.odb 3_place.sdc
+# The reset pins' recovery and removal checks were restored before clock tree
+# synthesis, as in the unit runs, so they are not restored here.
+load_design 4_cts.odb 4_cts.sdc
+set_propagated_clock [all_clocks]
 estimate_parasitics -placement
-
-# Placement has buffered the reset net, so its recovery and removal checks are
-# timed from here on.
-restore_reset_timing
 
 set reports $::env(REPORTS_DIR)
 
@@ -60,7 +59,7 @@ proc path_depth {path_end} {
 }
 
 # Slack of each corner
-set channel [open $reports/3_place_corners.rpt w]
+set channel [open $reports/4_cts_corners.rpt w]
 puts $channel [format "%-8s %12s %12s %12s %12s" corner setup_ws setup_tns hold_ws hold_tns]
 foreach corner $::env(CORNERS) {
   puts $channel [format "%-8s %12.1f %12.1f %12.1f %12.1f" $corner \
@@ -71,12 +70,12 @@ foreach corner $::env(CORNERS) {
 }
 close $channel
 
-report_reset_timing $reports/3_place_reset.rpt
+report_reset_timing $reports/4_cts_reset.rpt
 
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     report_checks -path_delay $check -corner $corner -group_path_count 5 -digits 1 \
-      -fields {fanout cap slew} > $reports/3_place_paths_${check}_$corner.rpt
+      -fields {fanout cap slew} > $reports/4_cts_paths_${check}_$corner.rpt
 
     # Worst path of each sampled endpoint, by unit pair
     # The paths come sorted by slack, so the first of each pair are its worst.
@@ -107,7 +106,7 @@ foreach corner $::env(CORNERS) {
       lappend rows [list {*}$figures $pair [dict get $kept $pair]]
     }
 
-    set channel [open $reports/3_place_pairs_${check}_$corner.rpt w]
+    set channel [open $reports/4_cts_pairs_${check}_$corner.rpt w]
     puts $channel "sampled $sampled"
     puts $channel [format "%-24s %10s %8s %8s" pair worst_ps paths failing]
     foreach row [lsort -real -index 0 $rows] {
@@ -127,8 +126,8 @@ foreach corner $::env(CORNERS) {
 }
 
 # Legality of the placement
-set channel [open $reports/3_place_check.txt w]
-if {[catch {check_placement -verbose -report_file_name $reports/3_place_check.rpt} message]} {
+set channel [open $reports/4_cts_check.txt w]
+if {[catch {check_placement -verbose -report_file_name $reports/4_cts_check.rpt} message]} {
   puts $channel "illegal: [string map {"\n" " "} $message]"
 } else {
   puts $channel legal
@@ -155,7 +154,7 @@ foreach inst [$block getInsts] {
 set micron [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
 set core [$block getCoreArea]
-set channel [open $reports/3_place_design.rpt w]
+set channel [open $reports/4_cts_design.rpt w]
 puts $channel [format "die_um %.1f %.1f" \
   [expr {double([$die dx]) / $micron}] [expr {double([$die dy]) / $micron}]]
 puts $channel [format "core_um2 %.0f" [expr {double([$core dx]) * [$core dy] / $micron / $micron}]]
