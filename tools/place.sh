@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesis and placement of one top with gatesyn and laypnr, timed at both corners
+# Synthesis, placement and clock tree of one top with gatesyn and laypnr, timed at both corners
 # Usage: tools/place.sh BUILD_DIR TOP
 set -uo pipefail
 
@@ -60,8 +60,8 @@ run() {
     return 1
   fi
 
-  # Floorplan, macros and placement
-  flow SYNTH_NETLIST_FILES="$work/synth/$unit.v" place > "$work/flow.log" 2>&1
+  # Floorplan, macros, placement, clock tree and the timing repair after it
+  flow SYNTH_NETLIST_FILES="$work/synth/$unit.v" cts > "$work/flow.log" 2>&1
   local status=$?
   if [ $status -ne 0 ]; then
     tail -20 "$work/flow.log"
@@ -69,7 +69,7 @@ run() {
     return 1
   fi
 
-  # Timing with placement parasitics
+  # Timing with propagated clocks and placement parasitics
   flow "${keep[@]}" \
     --eval="unit-place-timing: ; \$(TIME_CMD) laypnr -exit $project_dir/syn/place_timing.tcl" \
     unit-place-timing > "$work/timing.log" 2>&1

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of a placed top, from its synthesis, flow and timing files.
+"""Summary of a top placed with its clock tree, from its synthesis, flow and timing files.
 
 Usage: place_summary.py UNIT WORK_DIR SUMMARY_FILE
 Exits 1 unless the placement is legal and the top meets setup and hold at
@@ -25,7 +25,7 @@ UNTIMED_SLACK = 1e29
 # The flow's step logs, in order, and the timing step's own
 STEP_LOGS = ("2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
              "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
-             "3_3_place_gp", "3_4_place_resized", "3_5_place_dp")
+             "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts")
 TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                        r"Peak memory: (\d+)KB\.")
 
@@ -66,7 +66,7 @@ def synth_counts(checks, work):
 
 
 def design(checks, reports):
-    path = reports / "3_place_design.rpt"
+    path = reports / "4_cts_design.rpt"
     text = checks.read(path, "design")
     if text is None:
         return {}
@@ -90,7 +90,7 @@ def design(checks, reports):
 
 
 def corner_slacks(checks, reports):
-    path = reports / "3_place_corners.rpt"
+    path = reports / "4_cts_corners.rpt"
     text = checks.read(path, "corner slack")
     if text is None:
         return {}
@@ -210,7 +210,7 @@ def unit_pairs(checks, path):
 
 
 def placement_check(checks, reports):
-    path = reports / "3_place_check.txt"
+    path = reports / "4_cts_check.txt"
     text = checks.read(path, "placement check")
     if text is not None and text.strip() != "legal":
         checks.fail(f"placement check: {text.strip()}")
@@ -249,12 +249,12 @@ def main():
     synth_cells = synth_counts(checks, work)
     figures = design(checks, reports)
     slacks = corner_slacks(checks, reports)
-    resets = reset_timing(checks, reports / "3_place_reset.rpt")
+    resets = reset_timing(checks, reports / "4_cts_reset.rpt")
     placement_check(checks, reports)
     pair_reports = {}
     for corner in CORNERS:
         for check, name in CHECKS:
-            result = unit_pairs(checks, reports / f"3_place_pairs_{check}_{corner}.rpt")
+            result = unit_pairs(checks, reports / f"4_cts_pairs_{check}_{corner}.rpt")
             if result is not None:
                 pair_reports[(corner, name)] = result
     resources = step_resources(checks, work, logs)
@@ -286,8 +286,8 @@ def main():
             lines.append(f"{corner:>10} " + " ".join(
                 f"{'-' if v is None else f'{v:.1f}':>12}" for v in resets[corner]))
     lines.append("")
-    lines.append("Clocks are ideal (no clock tree yet) and hold has not been repaired, so "
-                 "hold slack is that of an ideal clock.")
+    lines.append("Clocks are propagated through the clock tree, and setup and hold were "
+                 "repaired after it. Wires are estimated from the placement, with no routing.")
 
     for (corner, name), (sampled, pairs) in pair_reports.items():
         lines.append("")

@@ -28,7 +28,7 @@ SYNTH_CMD ?= tools/synth.sh
 # Arguments: the build folder and the units.
 PNR_CMD ?= tools/pnr.sh
 
-# Synthesis and placement of one top, with no clock tree or routing, and its
+# Synthesis, placement and clock tree of one top, with no routing, and its
 # timing at both corners. Arguments: the build folder and the top.
 # PLACE_TIMEOUT limits the run in seconds (10,800).
 PLACE_CMD ?= tools/place.sh
