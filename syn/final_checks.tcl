@@ -12,8 +12,8 @@ foreach corner $::env(CORNERS) {
 }
 close $channel
 
-# Recovery and removal of every reset pin, which the constraints restored at
-# clock tree synthesis
+# Recovery and removal of every reset pin, timed since the restore before clock
+# tree synthesis
 source [file join [file dirname [info script]] reset_pins.tcl]
 report_reset_timing $::env(REPORTS_DIR)/6_reset.rpt
 

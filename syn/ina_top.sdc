@@ -27,7 +27,9 @@ set_load $port_load [all_outputs]
 # A top takes rst_n asynchronously into the two registers of its reset
 # synchronizer, so those paths are cut. Every other register is reset from the
 # synchronizer's output, a register on clk. A unit run as its own top has no
-# synchronizer, and the port delays of rst_n stand in for that register.
+# synchronizer and times rst_n from the port delays. Its removal check is then
+# stricter than in the top, because the 50 ps minimum counts from the ideal
+# clock edge while the synchronizer launches behind the clock tree.
 set reset_port [get_ports rst_n]
 set reset_sync_cells [get_cells -quiet -hierarchical u_reset_sync*]
 if {[llength $reset_sync_cells] > 0} {
