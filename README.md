@@ -51,7 +51,8 @@ Since the release, the egress answers the scheduler's busy queries from a
 register, so the pass choice runs from registers in the ingress and the
 egress through the scheduler to the pops, the RTL carries the style fixes of
 its review (enables, port names, named widths and the walker's state type in
-the package), and the datapath's layout passes every check.
+the package), the datapath's layout passes every check, and the layouts and
+the whole-block placement time the recovery and removal of every reset pin.
 
 ## Features
 
@@ -163,7 +164,7 @@ time as there are cores (`TEST_JOBS` sets another number), then checks the
 ill-conditioned test's results against exact rational sums, and last the
 transport's lists (`make test-rdma`). `make test SIM_MODE=verilator` runs the
 same tests in Verilator. The build of the testbench with coverage took
-5 minutes in the last run of `.ci/run`, on 8 cores shared with a layout run. `make formal` runs the engine's SymbiYosys proofs, `make mutants` the engine's mutant table and the rows of the transport's table whose units are listed in `dv/mutants/rdma_units.txt`, and
+6 minutes in the last run of `.ci/run`, on 8 cores shared with a layout run. `make formal` runs the engine's SymbiYosys proofs, `make mutants` the engine's mutant table and the rows of the transport's table whose units are listed in `dv/mutants/rdma_units.txt`, and
 `make coverage` runs the whole list in Verilator and measures line, branch and
 cover-point coverage. Outside CI, `make model` runs the Murphi protocol
 models of both blocks, `make synth` and `make synth-rdma` synthesize the
@@ -175,8 +176,9 @@ and two top-level tests.
 ## Measured results
 
 The engine's simulation, protocol-model, synthesis, gate-level and placement
-figures below were measured on the current RTL, the simulation, model,
-synthesis and gate-level figures in a working copy and placement in a clone.
+figures below were measured on the current RTL, the simulation and model
+figures in a working copy, and the synthesis, gate-level and placement
+figures in a fresh clone with an empty `HOME`.
 The coverage, proof, mutant and CI figures are from one run of `.ci/run` on
 the current RTL in a fresh clone with an empty `HOME`. Each layout row of `syn/README.rst` says
 which RTL it was run on. Simulation figures come from
@@ -193,13 +195,13 @@ always ready.
 | Latency, both lanes saturated | 128 cycles | at most 54 cycles over 528 results of use case 1 traffic (`latency`), and at most 128 in the lockstep rows other than those in the known issues | `make test` |
 | Ill-conditioned gradients, 60 binades, condition numbers up to 1e3 | 99% correctly rounded, all within 2 ulp | 99.98% of 33,280 elements, the rest 1 ulp off (`illcond`) | `make test` |
 | Loss and retransmission on both lanes | every contribution applied once, every worker served, no early slot reuse | met in the six `loss*` rows and the nine `mix*` rows | `make test` |
-| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, after placement of the whole design with 351 ps, and after layout at both corners in every unit (see `syn/README.rst`) | `make synth`, `make place`, `make pnr` |
+| Clock | 400 MHz in ASAP7 | met in synthesis of the full design with 195 ps to spare before placement, after placement and clock tree synthesis of the whole design with 149 ps at the slow corner and every reset pin timed, and after layout at both corners in every unit, the egress from an earlier RTL (see `syn/README.rst` and the known issues) | `make synth`, `make place`, `make pnr` |
 | Line and branch coverage | 90% each, every cover point | 99.8% of lines (451 of 452), 100% of branches (524), all 218 cover-point bins | `make coverage` |
 | Proofs of the slot and window logic | two flows and four slots | the engine's nine jobs pass, every proof unbounded | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, one proved equivalent, none waived | `make mutants` |
 | Protocol models | three workers, lossy links, five minutes a model | both models pass, the longest run 142 s | `make model` |
 | Gate level | one top-level test on the synthesized netlist, every control output known after reset from X | every control output known in each of the 200 cycles after reset from X (`reset_x`), and `smoke` and `lockstep_two` bit-exact against the model | `make gate` |
-| CI time | half an hour | 16 minutes for both blocks in a fresh clone with an empty `HOME`, while a layout run held four of the eight cores | `.ci/run` |
+| CI time | half an hour | 31 minutes for both blocks in a fresh clone with an empty `HOME`, with a layout run holding three of the eight cores for the last 13 minutes | `.ci/run` |
 
 The lockstep rows by traffic:
 
@@ -221,18 +223,21 @@ the commit unit. The pass choice, which was the worst path at the release,
 now starts at registers in the ingress and the egress.
 
 `make pnr` lays the units out one at a time, two of them at reduced sizes (see
-`syn/README.rst`). All eight units pass every check at 400 MHz: setup and
-hold at the slow and fast corners, every net routed, no DRC violation, and the
-routed netlist proved equal to the RTL. The egress passed once its steps after
-routing had been run again with the supply-pin fix, and the datapath once they
-had been run again with the patch of short wire landings on macro pins.
+`syn/README.rst`). On the current RTL and constraints, seven units pass every
+check at 400 MHz: setup and hold at the slow and fast corners, recovery and
+removal timed on every reset pin at both corners, every net routed, no DRC
+violation, and the routed netlist proved equal to the RTL. The egress passed
+the same checks on an earlier RTL, before reset pins were timed, and its
+layout on the current RTL has not finished routing (see the known issues).
 
-`make place` places the whole design at full size, with all 290 macros but no
-clock tree or routing, and times it with wires estimated from the placement.
-In one run, in a fresh clone but with the usual `HOME`, it met setup with
-351 ps to spare at the slow corner and 941 ps at the fast one, and hold with
-73 ps and 10 ps, with ideal clocks and before hold repair (see
-`syn/README.rst`). The worst path is the commit unit's slot read into the
+`make place` places the whole design at full size with all 290 macros, builds
+its clock tree, repairs timing after it, and times it with propagated clocks
+and wires estimated from the placement, with no routing. In one run it met
+setup with 149 ps to spare at the slow corner and 885 ps at the fast one, and
+hold with 40 ps and 0.1 ps. All 26,915 reset pins are timed, with at least
+602 ps of recovery and 273 ps of removal slack (see `syn/README.rst`). The
+worst setup path runs from a lane input through the hold repair's buffers,
+and the worst between registers is the commit unit's slot read into the
 sequence difference.
 
 `make coverage` counts only passing tests and the RTL without its checkers,
@@ -291,21 +296,30 @@ transport (`make synth-rdma`).
   queue takes the whole burst, so the lanes never stall, and the last results
   of `burst` wait up to 487 cycles (128). No single result port of this width
   can send them faster.
-- Layout reruns: the egress and the datapath pass every check only after
-  their steps after detailed routing were run again on the same routed
-  layout, with the supply-pin fix and the patch of short wire landings on
-  macro pins that `make pnr` now makes. A whole run of `make pnr` on either
-  unit with those steps has not been made. The egress row of
-  `syn/README.rst` is also from the release's RTL, before the egress began to
-  register its busy answers, and a layout of the current egress had not
-  finished detailed routing (8,059 violations after its third round) when
-  these figures were written. `syn/README.rst` gives every run.
+- Egress layout: the egress passes every check only on the release's RTL,
+  before it began to register its busy answers and before reset pins were
+  timed, and with its steps after detailed routing run again for the
+  supply-pin fix. On the current RTL two layouts were stopped in detailed
+  routing, the second, on the current constraints, with 24,457 violations
+  after its first round. After global routing it had all 2,605 reset pins
+  timed, with recovery and removal met at both corners, but its worst setup
+  slack at the slow corner was -319 ps, on inputs to the result store's write
+  data that the hold repair had lengthened with delay buffers.
+  `syn/README.rst` gives the figures.
+- Mutant time limit: the transport's mutants m08 and m13 stall the `traffic`
+  test, which then ends at the testbench's cycle watchdog. Run two at a time
+  beside a layout run, that took 46 and 41 s, close to the 60 s wall-clock
+  limit of each mutant run. In one run of `.ci/run` on a machine that a
+  layout run shared, both ran out of time, which counts as no kill, and
+  `make mutants` failed.
+- CI time: the last run of `.ci/run` took 31 minutes, over the half-hour
+  aim, with a layout run on three of the eight cores for its last 13 minutes.
 - Paths between units: each unit is laid out alone, with 40% of the period
   for the logic outside each port. The full-size slot read of the commit unit
   and the datapath's read address to all of its macros are timed only in the
   whole design, because their layouts are at reduced sizes: by `make synth`
-  with ideal clocks and no wires, and by `make place` with wires estimated
-  from the placement but no clock tree.
+  with ideal clocks and no wires, and by `make place` with its clock tree and
+  wires estimated from the placement, but no routing.
 - Style left in the RTL: the re-send queue works out its next occupancy
   beside its shift queue instead of taking it from there, because a new
   output of the shared shift queue would have to be connected in every other
