@@ -3,24 +3,20 @@
 
 Usage: place_summary.py UNIT WORK_DIR SUMMARY_FILE
 Exits 1 unless the placement is legal and the top meets setup and hold at
-both corners, with recovery and removal timed on every reset pin. A report that is missing, empty or holds a line that is not
-understood is a failure, and so is a corner that a report leaves out.
+both corners, with recovery and removal timed on every reset pin. A report
+that is missing, empty or holds a line that is not understood is a failure,
+and so is a corner that a report leaves out.
 """
 
-import math
 import re
 import sys
 from pathlib import Path
 
-CORNERS = ("WC", "BC")
+from timing_reports import CORNER_HEADER, CORNERS, Checks, corner_slacks, finite, reset_timing
+
 CHECKS = (("max", "setup"), ("min", "hold"))
-CORNER_HEADER = ["corner", "setup_ws", "setup_tns", "hold_ws", "hold_tns"]
-RESET_HEADER = ["corner", "recovery_timed", "recovery_ws", "removal_timed", "removal_ws"]
 PAIR_HEADER = ["pair", "worst_ps", "paths", "failing"]
 DESIGN_KEYS = ("die_um", "core_um2", "cells", "cell_um2", "macros", "macro_um2")
-
-# Slack that OpenROAD gives when no path is timed
-UNTIMED_SLACK = 1e29
 
 # The flow's step logs, in order, and the timing step's own
 STEP_LOGS = ("2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
@@ -28,30 +24,6 @@ STEP_LOGS = ("2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
              "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts")
 TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                        r"Peak memory: (\d+)KB\.")
-
-
-class Checks:
-    """Collects the reasons for which a run fails."""
-
-    def __init__(self):
-        self.reasons = []
-
-    def fail(self, reason):
-        self.reasons.append(reason)
-        return None
-
-    def read(self, path, what):
-        try:
-            text = path.read_text()
-        except OSError:
-            return self.fail(f"{what}: {path} is missing or unreadable")
-        if not text.strip():
-            return self.fail(f"{what}: {path} is empty")
-        return text
-
-
-def finite(value):
-    return math.isfinite(value) and abs(value) < UNTIMED_SLACK
 
 
 def synth_counts(checks, work):
@@ -88,79 +60,6 @@ def design(checks, reports):
             checks.fail(f"design: no {key} in {path}")
     return values
 
-
-def corner_slacks(checks, reports):
-    path = reports / "4_cts_corners.rpt"
-    text = checks.read(path, "corner slack")
-    if text is None:
-        return {}
-    lines = [line for line in text.splitlines() if line.strip()]
-    if lines[0].split() != CORNER_HEADER:
-        checks.fail(f"corner slack: {path} does not start with its header")
-    slacks = {}
-    for line in lines[1:]:
-        words = line.split()
-        try:
-            values = [float(v) for v in words[1:]]
-        except ValueError:
-            values = []
-        if len(words) != len(CORNER_HEADER) or len(values) != len(CORNER_HEADER) - 1:
-            checks.fail(f"corner slack: line not understood in {path}: {line.strip()}")
-            continue
-        if words[0] in slacks:
-            checks.fail(f"corner slack: corner {words[0]} twice in {path}")
-        if not all(finite(v) for v in values):
-            checks.fail(f"corner slack: corner {words[0]} has no timed path in {path}")
-            continue
-        slacks[words[0]] = values
-    for corner in CORNERS:
-        if corner not in slacks:
-            checks.fail(f"corner slack: no figures for corner {corner} in {path}")
-    for corner in slacks:
-        if corner not in CORNERS:
-            checks.fail(f"corner slack: unexpected corner {corner} in {path}")
-    return slacks
-
-
-def reset_timing(checks, path):
-    """Recovery and removal of the reset pins at each corner.
-
-    Every reset pin must have a timed recovery and removal path at every
-    corner, and a run that finds no reset pin at all fails too.
-    """
-    text = checks.read(path, "reset timing")
-    if text is None:
-        return {}
-    lines = [line for line in text.splitlines() if line.strip()]
-    count = re.fullmatch(r"reset_pins (\d+)", lines[0].strip())
-    if not count or len(lines) < 2 or lines[1].split() != RESET_HEADER:
-        checks.fail(f"reset timing: {path} does not start with its header")
-        return {}
-    pins = int(count.group(1))
-    if pins == 0:
-        checks.fail(f"reset timing: {path} finds no reset pin")
-    slacks = {}
-    for line in lines[2:]:
-        words = line.split()
-        try:
-            timed = [int(words[1]), int(words[3])]
-            worst = [None if w == "-" else float(w) for w in (words[2], words[4])]
-        except (ValueError, IndexError):
-            timed = None
-        if timed is None or len(words) != len(RESET_HEADER) or words[0] in slacks:
-            checks.fail(f"reset timing: line not understood in {path}: {line.strip()}")
-            continue
-        for name, number, slack in zip(("recovery", "removal"), timed, worst):
-            if number != pins or (number and slack is None):
-                checks.fail(f"reset timing: {name} timed on {number} of {pins} reset pins "
-                            f"at corner {words[0]}")
-            elif slack is not None and slack < 0:
-                checks.fail(f"reset timing: {name} {slack:.1f} ps at corner {words[0]}")
-        slacks[words[0]] = worst
-    for corner in CORNERS:
-        if corner not in slacks:
-            checks.fail(f"reset timing: no figures for corner {corner} in {path}")
-    return slacks
 
 def unit_pairs(checks, path):
     """Pair table and the worst path of each pair from one pair report."""
@@ -248,7 +147,7 @@ def main():
 
     synth_cells = synth_counts(checks, work)
     figures = design(checks, reports)
-    slacks = corner_slacks(checks, reports)
+    slacks = corner_slacks(checks, reports / "4_cts_corners.rpt")
     resets = reset_timing(checks, reports / "4_cts_reset.rpt")
     placement_check(checks, reports)
     pair_reports = {}
